@@ -1,0 +1,2 @@
+../cfg/lam_cfg_default.sv
+-F ../lam_core.f

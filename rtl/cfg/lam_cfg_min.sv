@@ -1,0 +1,10 @@
+// Build options of the minimal build, with every option off.
+package lam_cfg_pkg;
+
+  localparam bit LAM_COMBINE = 1'b0;
+  localparam bit LAM_HALF = 1'b0;
+  localparam bit LAM_ECC = 1'b0;
+  localparam bit LAM_CAS128 = 1'b0;
+  localparam int unsigned LAM_CACHE_LINES = 256;
+
+endpackage
