@@ -1,0 +1,29 @@
+// Simulation model of the ASAP7 fakeregfile_32x46 register file macro.
+module fakeregfile_32x46 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    output logic [45:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in
+);
+
+  logic [45:0] memory_q[32];
+
+  // A read in the cycle of a write to the same word returns the old data.
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      memory_q[waddr_in] <= (memory_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= memory_q[raddr_in];
+    end
+  end
+
+endmodule
