@@ -1,0 +1,16 @@
+# SIMULATOR
+# The testbench make include runs its tests through these variables, so that
+# only this file names the simulator.
+SIM := poppy
+SIM_RUN = $(SIM) sim
+SIM_TOP_FLAG := --top
+SIM_SEED_FLAG := --seed
+SIM_DEFINE_FLAG := +define+
+
+# Behavioral models of the ASAP7 macros, for gate-level runs only.
+SIM_MACRO_MODELS := $(wildcard syn/models/*.sv)
+
+.PHONY: sim-check
+
+sim-check:
+	@command -v $(SIM) >/dev/null || { echo "simulator $(SIM) not found" >&2; exit 1; }
