@@ -1,0 +1,68 @@
+# BUILD SETTINGS
+TOP := lam_top
+BUILD_DIR := build
+BUILDS := $(sort $(basename $(notdir $(wildcard rtl/build/*.f))))
+BUILD ?= default
+SEED ?= 1
+
+ifeq ($(BUILD),all)
+TEST_BUILDS := $(BUILDS)
+else
+TEST_BUILDS := $(BUILD)
+endif
+
+.PHONY: help lint elab test model synth pnr clean
+
+help:
+	@echo "make lint                  Verilator and slang on every build in rtl/build"
+	@echo "make elab                  synthesis lint of the default and min builds"
+	@echo "make test SEED=n BUILD=b   test suite on one build (default), or on every build with BUILD=all"
+	@echo "make model                 model checks of the protocol"
+	@echo "make synth                 synthesis and timing of $(TOP) at 333 MHz"
+	@echo "make pnr                   layout of one slice (not provided yet)"
+	@echo "make clean                 remove $(BUILD_DIR)/"
+
+# TOOL SETTINGS
+include tools/sim.mk
+include tools/syn.mk
+-include dv/tests.mk
+
+# LINT
+VERILATOR ?= verilator
+SLANG ?= slang
+VERILATOR_WAIVERS := rtl/build/verilator_waivers.vlt
+# A unique case keeps its default arm, so that codes no item names still
+# get a known value.
+SLANG_FLAGS := -Wextra -Werror -Wno-case-redundant-default
+
+lint:
+	@command -v $(VERILATOR) >/dev/null || { echo "lint: $(VERILATOR) not found" >&2; exit 1; }
+	@command -v $(SLANG) >/dev/null || { echo "lint: $(SLANG) not found" >&2; exit 1; }
+	@test -n "$(BUILDS)" || { echo "lint: no build lists in rtl/build" >&2; exit 1; }
+	@set -e; for build in $(BUILDS); do \
+	  echo "lint: $$build"; \
+	  $(VERILATOR) --lint-only --quiet -Wall --top-module $(TOP) $(VERILATOR_WAIVERS) -F rtl/build/$$build.f; \
+	  $(SLANG) $(SLANG_FLAGS) --top $(TOP) -q -F rtl/build/$$build.f; \
+	done
+
+# TEST
+test: sim-check
+	@test -f dv/tests.mk || { echo "test: dv/tests.mk is missing, so no test can run" >&2; exit 1; }
+	@for build in $(TEST_BUILDS); do \
+	  test -f rtl/build/$$build.f || { echo "test: no build named $$build" >&2; exit 1; }; \
+	done
+	@failed=""; for build in $(TEST_BUILDS); do \
+	  $(MAKE) --no-print-directory dv-test BUILD=$$build SEED=$(SEED) || failed="$$failed $$build"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "test: failed on build(s)$$failed" >&2; exit 1; fi
+
+# MODEL CHECKS
+model:
+	$(MAKE) -C model
+
+# LAYOUT
+pnr:
+	@echo "pnr: the layout flow is not provided yet" >&2; exit 1
+
+clean:
+	rm -rf $(BUILD_DIR)
