@@ -309,7 +309,7 @@ package lam_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_FFLAGS0 = 16'h0018;
   localparam logic [APB_ADDR_W-1:0] REG_FFLAGS1 = 16'h001C;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_LOG = 16'h0100;  // 16 bytes a class
-  localparam logic [APB_ADDR_W-1:0] REG_COUNTERS = 16'h0200;  // 64 bytes a slice
+  localparam logic [APB_ADDR_W-1:0] REG_COUNTERS = 16'h0200;  // 128 bytes a slice
   localparam logic [APB_ADDR_W-1:0] REG_EXTENT = 16'h8000;  // 4 bytes an extent
   localparam logic [31:0] LAM_ID_VALUE = 32'h4C41_4D01;
 
