@@ -1,0 +1,89 @@
+#ifndef LAM_REGS_H
+#define LAM_REGS_H
+
+/* REGISTER OFFSETS */
+#define LAM_REG_ID             0x0000u
+#define LAM_REG_BUILD          0x0004u
+#define LAM_REG_STATUS         0x0008u
+#define LAM_REG_IRQ_STATUS     0x0010u
+#define LAM_REG_IRQ_ENABLE     0x0014u
+#define LAM_REG_FFLAGS0        0x0018u
+#define LAM_REG_FFLAGS1        0x001Cu
+#define LAM_REG_FFLAGS(s)      (LAM_REG_FFLAGS0 + 4u * (s))
+#define LAM_REG_ERR_LOG        0x0100u
+#define LAM_REG_COUNTERS       0x0200u
+#define LAM_REG_EXTENT         0x8000u
+
+#define LAM_ID_VALUE           0x4C414D01u
+
+/* BUILD */
+#define LAM_BUILD_COMBINE      (1u << 0)
+#define LAM_BUILD_HALF         (1u << 1)
+#define LAM_BUILD_ECC          (1u << 2)
+#define LAM_BUILD_CAS128       (1u << 3)
+#define LAM_BUILD_LINES_SHIFT  16
+#define LAM_BUILD_LINES_MASK   0xFFFF0000u
+
+/* STATUS */
+#define LAM_STATUS_CLEAR_DONE  (1u << 0)
+#define LAM_STATUS_CONTAINED(s) (1u << (8 + (s)))
+
+/* ERROR CLASSES, ONE BIT EACH IN IRQ_STATUS AND IRQ_ENABLE */
+#define LAM_ERR_DECODE         0u
+#define LAM_ERR_ACCESS         1u
+#define LAM_ERR_REQUEST        2u
+#define LAM_ERR_MEM_READ       3u
+#define LAM_ERR_MEM_WRITE      4u
+#define LAM_ERR_WRITEBACK      5u
+#define LAM_ERR_ECC_CORR       6u
+#define LAM_ERR_ECC_UNCORR     7u
+#define LAM_NUM_ERR_CLASSES    8u
+#define LAM_IRQ_MASK           0xFFu
+
+/* ERROR LOG, 16 BYTES A CLASS */
+#define LAM_REG_ERR_VALID(c)   (LAM_REG_ERR_LOG + 16u * (c) + 0x0u)
+#define LAM_REG_ERR_HOST(c)    (LAM_REG_ERR_LOG + 16u * (c) + 0x4u)
+#define LAM_REG_ERR_ADDR_LO(c) (LAM_REG_ERR_LOG + 16u * (c) + 0x8u)
+#define LAM_REG_ERR_ADDR_HI(c) (LAM_REG_ERR_LOG + 16u * (c) + 0xCu)
+#define LAM_ERR_VALID          (1u << 0)   /* write 1 to clear the record */
+#define LAM_ERR_HOST_MASK      0x7u
+#define LAM_ERR_ADDR_HI_MASK   0xFFFFFu
+
+/* FP FLAGS, IN FFLAGS0/1 */
+#define LAM_FFLAG_NX           (1u << 0)
+#define LAM_FFLAG_UF           (1u << 1)
+#define LAM_FFLAG_OF           (1u << 2)
+#define LAM_FFLAG_DZ           (1u << 3)
+#define LAM_FFLAG_NV           (1u << 4)
+#define LAM_FFLAG_MASK         0x1Fu
+
+/* EVENT COUNTERS, 0x80 BYTES A SLICE */
+#define LAM_CNT_REQUEST        0u
+#define LAM_CNT_DECODE_ERR     1u
+#define LAM_CNT_ACCESS_ERR     2u
+#define LAM_CNT_REQUEST_ERR    3u
+#define LAM_CNT_HIT            4u
+#define LAM_CNT_MISS           5u
+#define LAM_CNT_EVICTION       6u
+#define LAM_CNT_WRITEBACK      7u
+#define LAM_CNT_FOLD           8u
+#define LAM_CNT_LOCK_FULL      9u
+#define LAM_CNT_SET_HOLD       10u
+#define LAM_CNT_ECC_CORR       11u
+#define LAM_CNT_ECC_UNCORR     12u
+#define LAM_CNT_MEM_READ_ERR   13u
+#define LAM_CNT_MEM_WRITE_ERR  14u
+#define LAM_CNT_WRITEBACK_ERR  15u
+#define LAM_CNT_CONTAINED      16u
+#define LAM_NUM_COUNTERS       17u
+#define LAM_COUNTER_STRIDE     0x80u
+#define LAM_REG_COUNTER(s, i)  (LAM_REG_COUNTERS + LAM_COUNTER_STRIDE * (s) + 4u * (i))
+
+/* EXTENT WINDOW, ONE WORD AN EXTENT */
+#define LAM_NUM_EXTENTS        8192u
+#define LAM_EXTENT_SHIFT       28          /* 256 MB extents */
+#define LAM_REG_EXTENT_E(e)    (LAM_REG_EXTENT + 4u * (e))
+#define LAM_EXTENT_HOSTS_MASK  0xFFu
+#define LAM_EXTENT_ATOMICS_EN  (1u << 8)
+
+#endif
