@@ -1,0 +1,42 @@
+#ifndef LAM_MODEL_H
+#define LAM_MODEL_H
+
+#include <stdint.h>
+
+#ifdef LAM_MODEL_STANDALONE
+typedef uint32_t svBitVecVal;
+#else
+#include "svdpi.h"
+#endif
+
+/* FP FORMATS AND FLAGS */
+enum { LAM_FMT_F16, LAM_FMT_BF16, LAM_FMT_F32, LAM_FMT_F64 };
+
+#define LAM_FLAG_NX 0x01u
+#define LAM_FLAG_UF 0x02u
+#define LAM_FLAG_OF 0x04u
+#define LAM_FLAG_DZ 0x08u
+#define LAM_FLAG_NV 0x10u
+
+uint64_t lam_fp_add(int fmt, uint64_t a, uint64_t b, unsigned *flags);
+uint64_t lam_fp_convert(int from, int to, uint64_t bits, unsigned *flags);
+uint64_t lam_fp_minmax(int fmt, uint64_t a, uint64_t b, int is_max, unsigned *flags);
+
+/* DPI API */
+/* Lines never written through lam_model_mem_write hold zeros with poison clear. mem_err of
+   lam_model_op: 0 OKAY, 1 SLVERR or DECERR, 2 OKAY while the slice is contained. */
+void lam_model_reset(int combine, int half, int ecc, int cas128);
+void lam_model_set_extent(int extent, int host_mask, int atomics_en);
+void lam_model_mem_write(const svBitVecVal *line, const svBitVecVal *data, int poison);
+void lam_model_mem_read(const svBitVecVal *line, svBitVecVal *data, int *poison);
+void lam_model_op(int host, const svBitVecVal *req, int miss, int mem_err, svBitVecVal *rsp);
+int lam_model_fold(const svBitVecVal *line);
+int lam_model_writeback(const svBitVecVal *line, int flush, int host);
+void lam_model_poison_wb(const svBitVecVal *line);
+void lam_model_wb_error(const svBitVecVal *line, int reissue_failed);
+int lam_model_flush(int host, int slice, const svBitVecVal *req, int wb_err, svBitVecVal *rsp);
+int lam_model_line_state(const svBitVecVal *line, svBitVecVal *data, svBitVecVal *touched);
+int lam_model_fflags(int slice);
+int lam_model_error_count(void);
+
+#endif

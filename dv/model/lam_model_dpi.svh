@@ -1,0 +1,33 @@
+// Imports of the C reference model.
+
+// SETUP
+import "DPI-C" function void lam_model_reset(input int combine, input int half, input int ecc,
+                                             input int cas128);
+import "DPI-C" function void lam_model_set_extent(input int extent, input int host_mask,
+                                                  input int atomics_en);
+
+// MEMORY IMAGE
+// poison out of lam_model_mem_read: 0 clear, 1 poisoned, 2 contents unknown after a failed
+// writeback reissue (compare nothing)
+import "DPI-C" function void lam_model_mem_write(input bit [34:0] line, input bit [511:0] data,
+                                                 input int poison);
+import "DPI-C" function void lam_model_mem_read(input bit [34:0] line, output bit [511:0] data,
+                                                output int poison);
+
+// TRACE REPLAY
+// mem_err: 0 OKAY, 1 SLVERR or DECERR, 2 OKAY but the slice was contained (read taken as poisoned)
+import "DPI-C" function void lam_model_op(input int host, input bit [644:0] req, input int miss,
+                                          input int mem_err, output bit [529:0] rsp);
+import "DPI-C" function int lam_model_fold(input bit [34:0] line);
+import "DPI-C" function int lam_model_writeback(input bit [34:0] line, input int flush,
+                                                input int host);
+import "DPI-C" function void lam_model_poison_wb(input bit [34:0] line);
+import "DPI-C" function void lam_model_wb_error(input bit [34:0] line, input int reissue_failed);
+import "DPI-C" function int lam_model_flush(input int host, input int slice, input bit [644:0] req,
+                                            input int wb_err, output bit [529:0] rsp);
+
+// STATE
+import "DPI-C" function int lam_model_line_state(input bit [34:0] line, output bit [1023:0] data,
+                                                 output bit [31:0] touched);
+import "DPI-C" function int lam_model_fflags(input int slice);
+import "DPI-C" function int lam_model_error_count();
