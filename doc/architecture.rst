@@ -1,0 +1,803 @@
+Lamprey-AMO microarchitecture
+=============================
+
+Lamprey-AMO runs atomics, floating-point reductions and plain line accesses
+for eight hosts in front of one pooled DDR5 channel. A request arrives on its
+host port and is steered by PA[6] to one of two slices. The slice that owns
+the line checks the request against the extent table and orders it behind
+the earlier accesses to the line in its lock table. It then executes the
+request on its atomic cache and reaches memory through the slice's AXI4
+manager. The block has one clock (333 MHz, 3.0 ns) and one active-low reset.
+
+What the ports and registers show is specified in the interface
+specification. This note records how we build it.
+
+.. code-block:: text
+
+   lam_sarb ──> Intake 1..3 ──> lam_lock (lock sets, waiter lists, ready FIFO)
+                  │   │                      │
+            lam_xtbl  lam_rbuf               ▼
+                               D0 issue <── read returns, writebacks, lam_flush
+                                 │
+                               D1..D2  cache and payload RAM read, forwarding
+                               D3..D6  lam_alu
+                               D7      cache write, lam_resp, trace, lam_mreq
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 78
+
+   * - Unit
+     - Count
+     - Contents
+   * - lam_hport
+     - 8
+     - Ingress queue per slice, request-buffer use per slice, outstanding-tag
+       vector, FLUSH split and join, merge of both slices' responses into the
+       host output register
+   * - lam_sarb
+     - 1
+     - One age-weighted round-robin arbiter over the eight ports per slice,
+       the shared request-buffer pool count, and the holds for held cache sets
+       and a pending extent
+   * - lam_xtbl
+     - 1
+     - 8,192 extents of a host mask and an atomics enable, one RAM copy per
+       slice, the clear walk after reset and the drained update sequence
+   * - lam_csr
+     - 1
+     - APB4 registers, event counters, error log, interrupt and the trace
+       port
+   * - lam_rbuf
+     - 2
+     - 256-entry request buffer with its free list, control fields in flops,
+       waiter next pointers and the request payload RAM
+   * - lam_lock
+     - 2
+     - 128 lock entries in 16 sets of 8 ways, per-line waiter lists, the
+       ready FIFO and miss selection
+   * - lam_lcache
+     - 2
+     - 256 entries of 128 bytes in 32 sets of 8 ways, tags and states in
+       flops, tree pseudo-LRU, the SECDED data RAM, and the data pipeline with
+       its spacing and forwarding control
+   * - lam_alu
+     - 2
+     - 16 lanes of 64 bits in four stages (D3 to D6), with lam_alu_int_lane,
+       lam_alu_minmax and lam_alu_cas
+   * - lam_mreq
+     - 2
+     - AXI4 manager with 64 read slots (lam_mreq_rd) and 34 write slots with a
+       data buffer indexed by slot (lam_mreq_wr), line hazard checks,
+       writeback reissue and containment
+   * - lam_flush
+     - 2
+     - Per-host barrier counters for posted reductions and the range walk
+       over the slice's tags
+   * - lam_resp
+     - 2
+     - Response payload RAM, per-host completion lists and delivery to the
+       ports against response credits
+
+Common pieces are lam_pkg (sizes, opcodes, message and trace structs), the
+RAM wrappers lam_ram_1r1w and lam_ram_1rw, lam_fifo, lam_rr_arb and
+lam_rst_sync. Assertions sit in bound checker modules named
+lam_<unit>_chk.
+
+The table below lists what passes between units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Between
+     - What passes
+   * - lam_hport to lam_sarb
+     - Head of each per-slice queue, presented while the host may take a
+       request-buffer entry in that slice
+   * - lam_sarb to lam_slice
+     - One granted request per slice per cycle (sarb_slice_req) from the
+       Arbitrate register, against slice_sarb_ready
+   * - lam_slice to lam_sarb
+     - slice_sarb_set_hold, one bit per cache set
+   * - lam_xtbl to lam_sarb
+     - The pending extent of an update in progress
+   * - lam_slice and lam_xtbl
+     - Extent lookup in Intake 1 and its entry one cycle later,
+       xtbl_slice_busy while a copy is written, the snapshot pulse and the
+       drained level of an update
+   * - lam_slice to lam_hport
+     - One response per cycle, sent only against a response credit of the
+       host (two per host per slice)
+   * - lam_hport to lam_slice
+     - Response credit returns, one pulse per response taken
+   * - lam_slice to lam_csr
+     - Trace records, event pulses, four error record ports (intake, data
+       pipeline, memory read, memory write), sticky flags of evicted lines
+       and the containment level
+   * - lam_lock to the data pipeline
+     - Head of the ready FIFO (a lock entry, or an intake-error slot) at D0
+   * - Data pipeline and lam_alu
+     - Control, operand line and request data into D3. Results at D3 to D6,
+       return data, CAS match and flags at the end of D6
+   * - Data pipeline and lam_mreq
+     - Read requests of miss owners, read return slots, write slot
+       reservation at D0, write data at D7 and write done events
+   * - Data pipeline to lam_resp
+     - One completion per cycle at D7, keyed by request-buffer index and
+       always accepted
+   * - lam_resp to lam_rbuf
+     - Entry free when its response leaves the slice
+
+Addresses
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Field
+     - Bits
+     - Use
+   * - Pool offset
+     - PA[40:0]
+     - 2 TB pool. PA[51:41] not zero is a decode error
+   * - Line
+     - PA[40:6]
+     - Unit of locking, caching and memory transfer
+   * - Slice
+     - PA[6]
+     - Interleave between the two slices
+   * - Extent
+     - PA[40:28]
+     - 8,192 extents of 256 MB
+   * - Cache set
+     - PA[11:7], or PA[9:7]
+     - 32 sets, or 8 sets in the 64-line build
+   * - Cache tag
+     - PA[40:12], or PA[40:10]
+     - Held in flops next to the state
+   * - Lock set
+     - XOR fold of PA[40:7] to 4 bits
+     - 16 sets. The hash spreads strided lines over the sets
+   * - Element
+     - PA[5:0]
+     - Element offset of a fetching atomic. Ignored for READ, WRITE and
+       posted reductions
+
+The AXI address is the line address shifted left by six. Both managers
+address one memory, and the interleave keeps their lines disjoint.
+
+Request path and latency
+------------------------
+
+A request advances one stage per cycle. The hit path below is the budget for
+the 16-cycle target, and no stage may be added to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 0
+     - Port
+     - Host request taken into the port's queue for its slice
+   * - 1
+     - Arbitrate
+     - The queue head is presented if the host has an entry available.
+       lam_sarb grants one request per slice into its output register
+   * - 2
+     - Intake 1
+     - Request-buffer entry popped from the free list, payload written,
+       extent lookup presented, lock set read
+   * - 3
+     - Intake 2
+     - Extent and request checks. Lock match, then allocate (owner) or
+       append (waiter). Tag set read
+   * - 4
+     - Intake 3
+     - Tag compare and state. The owner becomes ready (hit), miss-pending or
+       blocked
+   * - 5
+     - D0
+     - Slot issued from the ready FIFO
+   * - 6
+     - D1
+     - Cache data RAM and request payload RAM read
+   * - 7
+     - D2
+     - SECDED correction, operand alignment, forwarding select
+   * - 8 to 11
+     - D3 to D6
+     - lam_alu stages 1 to 4
+   * - 12
+     - D7
+     - Cache data write, response payload write, completion to lam_resp,
+       trace record, write data to lam_mreq
+   * - 13
+     - Deliver 1
+     - lam_resp picks a host with a credit and reads the response payload RAM
+   * - 14
+     - Deliver 2
+     - The slice presents the response from the RAM output, and lam_hport
+       loads its output register
+
+The response is valid at the host port in cycle 15. A request with an error
+found at intake takes no lock and is queued in the ready FIFO for a slot,
+so each request passes the data pipeline and shows on the trace once.
+
+Request buffer and credits
+--------------------------
+
+Each slice has 256 request-buffer entries. A host holds at most 96 of them in
+a slice, and 8 per slice are reserved for it. The other 192 form a shared
+pool, which lam_sarb counts. lam_hport counts the host's use in each slice
+from grants and responses, and presents a request only while the host is
+under its reserve, or under its cap with a shared entry free. lam_sarb makes
+at most one grant per slice per cycle and updates the counts in that cycle,
+so the pool cannot be overdrawn.
+
+An entry is held from Intake 1 until its response leaves the slice. The slice
+sends a response only when it holds a credit for that host, and each slice
+starts with two credits per host. A host that stops taking responses
+therefore fills only its entries and throttles only itself.
+
+The port holds a request whose tag is still outstanding until that tag's
+response has been delivered. Requests behind it from the same host wait too.
+Nothing is rejected.
+
+Lock table and ordering
+-----------------------
+
+A lock entry lives while its line has an owner or a waiter. The first request
+to an unlocked line allocates an entry and becomes the owner. Later requests
+to the line append to its waiter list, a FIFO linked through the request
+buffer's next pointers. Besides the line and the list head and tail, the
+entry keeps the line's cache entry (or "not cached"), a copy of its cache
+state and the head waiter's next pointer. A new owner therefore issues
+without a second tag lookup, and the handoff needs no list read in the issue
+cycle. Cache entries of locked lines are pinned, which keeps the hint valid.
+
+The lock set is read in Intake 1 and written in Intake 2. Intake 2 bypasses
+its allocate, append or free by line address to the request behind it in
+Intake 1, and it also sees a free made by D0 in the same cycle. Two requests
+to one line cannot both allocate, and no append is lost when requests to a
+line arrive in consecutive cycles. A full lock set holds the
+slice's intake until a way frees, and each such cycle is counted.
+
+Ownership passes when the owner issues its final data-pipeline slot. The
+next waiter becomes the owner in that cycle. Because the pipeline is in order
+and forwards by cache entry, the new owner enters the ready FIFO as soon as
+the spacing rule allows, or goes to miss selection if its line is not cached.
+If the owner has no waiter, the entry is freed in the issue cycle. A request
+arriving a few cycles later therefore allocates a fresh entry instead of
+joining one that nothing would hand over.
+
+Two cases keep ownership past the final slot:
+
+- A WRITE miss completes and passes ownership at its write response, because
+  AXI does not order a later read of the line behind a write in flight.
+- A READ miss whose read returns SLVERR or DECERR keeps its lock and its
+  request-buffer entry until the poison rewrite has its write response (see
+  Errors).
+
+These rules give the ordering the requirements ask for. Port queues,
+arbitration, intake and waiter lists are all FIFO, so one host's requests to
+a line take effect in port order. Across hosts, requests to a line take
+effect in intake order, which is the lock-grant order. Each slice stamps a
+sequence number at intake, and the trace carries it, so the testbench can
+check FIFO service per line directly.
+
+Atomic cache
+------------
+
+An entry is 128 bytes so that an accumulating line can hold its wide
+accumulator. Plain lines use the low 64 bytes. The data sits in a 1R1W RAM
+with SECDED per 64-bit lane. Tags, states and the other entry fields are in
+flops: accumulator format, touched-element mask, poison, sticky FP flags and
+the blocked-owner field. Each set keeps its tree pseudo-LRU bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Meaning
+   * - Invalid
+     - No line
+   * - Filling
+     - Reserved for a miss. The data arrives with the owner's fill slot
+   * - Clean
+     - Plain line equal to memory
+   * - Dirty
+     - Plain line newer than memory
+   * - Accumulating
+     - Wide accumulator in one format, with a touched bit per element
+   * - Folding
+     - Fold slot issued, result not yet written
+   * - Evicting
+     - Chosen as victim, data not yet read out by its eviction slot
+
+Atomics and posted reductions allocate on a miss and execute in their fill
+slot. READ and WRITE misses do not allocate. A WRITE miss is sent to memory
+with its byte mask as WSTRB, and a READ miss returns memory data through its
+return slot.
+
+A victim is chosen by pseudo-LRU among the ways of the set that are neither
+pinned nor in a transient state (Filling, Folding, Evicting). When no way
+qualifies, the miss waits and tries again. Pinned lines can stay locked for
+good under steady traffic, so a miss that has waited 64 cycles raises the
+hold bit of its cache set. lam_sarb then grants no request whose line maps to
+that set, the queues of the pinned lines drain, and the hold drops once the
+miss has its way.
+
+A clean victim is dropped. A dirty victim gets a writeback slot and an
+accumulating one a fold-and-writeback slot. Such a victim turns Evicting when
+it is chosen, and the new line's AR is sent only after the eviction slot has
+issued, so a fill does not wait for its victim. All tag and state changes are
+made in one stage, and an intake lookup and a victim choice in the same cycle
+see each other's updates.
+
+An owner whose lookup finds its line Evicting is blocked. The entry records
+the lock entry in its blocked-owner field, and the eviction slot wakes the
+owner as a miss. Its read then waits in lam_mreq until the writeback has its
+response. This retry is what the line-state model checks.
+
+Data pipeline
+-------------
+
+Each slice has one in-order data pipeline with one slot per cycle. A slot
+does not stall once issued. Owners that may issue wait in a per-slice ready
+FIFO of lock entries, and D0 takes its head. There is no age matrix and no
+oldest-first select over the request buffer.
+
+D0 chooses among these sources, highest priority first:
+
+1. A memory read return. It is the fill and execution of an allocating owner,
+   the data of a READ miss, or the poisoned response of a READ miss with an
+   error. Returns cannot wait, so RREADY is held high.
+2. Writeback slots: eviction writebacks, fold-and-writebacks and poison
+   rewrites, each once a write slot is free.
+3. The head of the ready FIFO, which holds owners and intake-error slots in
+   the order they became ready. D0 reads the owner's cache state. If the line
+   is Accumulating and the operation is not a posted reduction of the same
+   format, a fold slot issues first and the owner follows it once the fold's
+   spacing allows.
+4. Flush walk slots and FLUSH completion slots, with a guaranteed share of
+   the issue cycles so that they cannot starve.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - D0
+     - Pick a slot, check spacing, update the entry state and next-issue
+       cycle, reserve a write slot, hand the lock to the next waiter
+   * - D1
+     - Read the cache data RAM and the request payload RAM
+   * - D2
+     - Correct with SECDED, align the operand, select the forwarded line
+   * - D3
+     - ALU stage 1. Single-stage operations finish here
+   * - D4, D5
+     - ALU stages 2 and 3. Single-stage results are carried for forwarding
+   * - D6
+     - ALU stage 4. FP adds, widening and fold finish at the end of D6
+   * - D7
+     - Write the cache data RAM, the response payload and the completion,
+       emit the trace record, send write data to lam_mreq
+   * - D8
+     - Register holding the last entry written, used only for forwarding
+
+The cache data RAM is read at D1 and written at D7. A read in the cycle of a
+write to the same word returns the old data. An entry's state changes at D0,
+but its data reaches the RAM only at D7, so a later slot on the entry takes
+the line by forwarding. The select is made in D2 by cache entry. With a
+consumer issued d cycles after its producer, the sources are as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 36 26
+
+   * - Distance d
+     - Producer is in
+     - Source
+     - Allowed producers
+   * - 1
+     - D3
+     - alu_pipe_line_d3, combinational
+     - Single-stage
+   * - 2
+     - D4
+     - alu_pipe_line_d4
+     - Single-stage
+   * - 3
+     - D5
+     - alu_pipe_line_d5
+     - Single-stage
+   * - 4
+     - D6
+     - alu_pipe_line_d6, combinational
+     - All
+   * - 5
+     - D7
+     - D7 register
+     - All
+   * - 6
+     - D8
+     - D8 register
+     - All
+   * - 7 or more
+     - Past D8
+     - Cache data RAM
+     - All
+
+Spacing is set by the producer and checked at D0 for all kinds of slot.
+Each cache entry with a slot in flight has a next-issue cycle, which its last
+producer sets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 56 26
+
+   * - Producer
+     - Slots
+     - Next slot on the entry
+   * - Single-stage
+     - READ, WRITE, FETCH_ADD, SWAP, FETCH_MIN, FETCH_MAX (integer and FP),
+       CAS, ADD_P, MIN_P, MAX_P, writeback
+     - 1 cycle later
+   * - Four-stage
+     - FETCH_FADD, FADD_P in any format (including the widening of a first
+       contribution), fold, fold-and-writeback
+     - 4 cycles later
+
+The rule holds for any consumer, including a READ, a writeback or a walk
+slot. It keeps the results bit-exact with sequential rounding in lock-grant
+order. A lock entry whose head is held by spacing is pushed into the ready
+FIFO only when the head may issue.
+
+The resources that a slot needs at D7 are reserved at D0. A WRITE miss,
+writeback, fold-and-writeback, poison rewrite or walk writeback takes its
+write slot at D0, and the slot's entry in the write data buffer comes with
+it. A request write needs more than two free slots, and a writeback needs
+one. Completions into lam_resp and trace records have no backpressure, so
+they need nothing reserved.
+
+ALU
+---
+
+lam_alu has 16 lanes of 64 bits and occupies D3 to D6. Each lane does one
+FP64 add, two FP32 adds, or a SIMD integer add, min or max on elements of 8
+to 64 bits. The ALU also does FP min and max, swap, CAS compare and select
+(two lanes for CAS.B128), widening of BF16 and FP16 to FP32 and of FP32 to
+FP64, and the fold. Rounding, NaN and flag behaviour are those of the
+Floating point section of the interface specification.
+
+Single-stage operations produce the new line in D3 (alu_pipe_line_d3) and
+carry it unchanged through D4 to D6 so that it can be forwarded. These are
+READ, the byte-mask merge of WRITE, FETCH_ADD, SWAP, FETCH_MIN, FETCH_MAX,
+CAS, ADD_P, MIN_P and MAX_P. FETCH_FADD, FADD_P and the fold use all four
+stages and produce their line only at the end of D6. For a fetching
+operation the slice sets the control mask to the element's bytes, which it
+derives from PA[5:0] and the element size.
+
+With LAM_COMBINE, posted FP32, BF16 and FP16 reductions accumulate in a wider
+format.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Data
+     - Accumulator
+     - Elements
+     - Placement
+   * - F32
+     - F64
+     - 16
+     - One per 64-bit lane
+   * - BF16, F16
+     - F32
+     - 32
+     - One per 32-bit half lane
+
+A plain line that enters accumulation keeps all elements as their raw stored
+bits, and its touched mask starts clear. An element is widened at its first
+contribution, so the stored value is part of the sum, and its touched bit is
+set. The fold rounds each touched element once to the storage format. An
+element whose touched bit is clear keeps its raw bits and raises no flags, so
+integers or NaN payloads that share a line with a masked reduction survive
+the fold. After the fold the line is plain again.
+
+FP64 posted adds and integer posted reductions update the plain line
+directly, and FP64 rounds at each add. Without LAM_COMBINE, FADD_P rounds
+each add in its storage format and no line accumulates.
+
+A fetching operation returns its own flags. Posted reductions OR theirs, and
+those of the line's fold, into the line's sticky flags. A READ or fetching
+operation returns and clears the sticky flags, and a FLUSH returns the OR of
+the lines its walk wrote. Sticky flags still set when a line is evicted go to
+the slice's FFLAGS register in lam_csr.
+
+Memory interface
+----------------
+
+Each slice has one AXI4 manager with 512-bit data and single-beat bursts.
+RUSER and WUSER carry one poison bit per line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Resource
+     - Count
+     - Use
+   * - Read slots
+     - 64
+     - ARID is the slot. A miss owner's read, returned through a read return
+       slot
+   * - Write slots
+     - 34
+     - AWID is the slot. Request writes may use all but the last two free
+       slots, and writebacks may use any free slot
+   * - Write data buffer
+     - 34
+     - Data, strobes and poison of one write, indexed by write slot and
+       written at D7
+
+lam_mreq does not put two writes of one line in flight, nor send a read of
+a line that has a write in flight. It checks each AR and AW against the
+lines of its busy write slots. A write slot's AW is held only by an older
+busy slot, in reservation order, to the same line. A read slot's AR is held
+by any busy write slot to its line, and a held read does not block other
+reads. No write is made to a line with a read in flight, because that read
+belongs to the line's owner and the line is uncached or Filling and pinned.
+
+W beats go out in AW order. Write data is kept per slot, so a slot held back
+for an older write to its line does not block another slot's data, and a
+reissue takes its beat from its slot. AW and W of one write go in the same
+cycle, or W later.
+
+Writebacks bypass the lock table. They may take any free write slot, and
+request writes leave the last two free slots to them, so that evictions keep
+moving behind a burst of WRITE misses.
+
+A writeback whose write response is SLVERR or DECERR keeps its slot, and the
+line's reads stay held. It is issued once more with the same data, full
+strobes and WUSER set, and it reports done with an error only after that.
+If the reissue fails too, the slice enters containment. Each read return
+accepted by that slice afterwards is treated as poisoned until reset, because
+memory may now hold stale data without poison. A WRITE miss with a failed
+write response reports done with an error at once and is not reissued.
+
+The tables are sized for the throughput target of 1.7 lines per cycle over
+both slices, which is 0.425 reads and 0.425 writes per cycle in each slice.
+At 100 ns memory and about 41 cycles per access including the pipeline, a
+slice has about 18 reads, 18 writes, 36 locks and 50 request-buffer entries
+in flight. Each fits its table with margin.
+
+Flush
+-----
+
+lam_hport splits a FLUSH into one half per slice and sends one response when
+both halves are done. A host has at most one FLUSH in progress, and its next
+FLUSH waits in the port.
+
+In a slice, lam_flush counts each host's posted reductions between grant and
+issue, under a one-bit epoch per host. A FLUSH flips the host's epoch and
+waits until the old epoch's count is zero. The earlier reductions of the
+host have then issued into the in-order pipeline. The walk then reads the tags
+one set per cycle. It issues a writeback or fold-and-writeback slot for each
+entry whose line overlaps the range and is Dirty, Accumulating or Folding.
+A Folding line is written back behind its fold, and the line stays cached as
+Clean. An in-range Evicting entry, whether its slot has issued or not, adds
+its writeback to those the FLUSH waits for. The FLUSH completion slot issues
+once all of these, and every writeback in flight when the walk ended, have
+their write responses. Requests of the host after the FLUSH are not held.
+
+Errors
+------
+
+Intake errors are found in Intake 2 in the order decode, request, access, and
+the first one decides the status. Such requests have no effect on the cache,
+memory or flags.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Action
+   * - Decode, request or access error
+     - No lock. A slot returns the status
+   * - Fill returns SLVERR or DECERR
+     - The line is installed Dirty and poisoned, so that its eviction writes
+       the poison to memory. The owner completes with a memory error and no
+       update, and the waiters meet the poisoned line
+   * - READ miss returns SLVERR or DECERR
+     - The return slot records the poisoned response, and the READ's trace
+       record and response come from it. The owner keeps its lock and
+       request-buffer entry and is queued for a poison rewrite slot
+       (TR_POISON_WB), which waits for a write slot and writes the line with
+       full strobes and WUSER set. Ownership passes at that write's response
+   * - Read returns OKAY with RUSER set
+     - Response poisoned. A fill installs the line poisoned
+   * - WRITE with poison, or a partial WRITE to a poisoned line
+     - The cached line stays or becomes poisoned. On a miss, memory ORs WUSER
+       into its stored poison for a write with partial strobes
+   * - Full-mask WRITE to a poisoned line
+     - Poison cleared in the cache, or replaced by WUSER in memory
+   * - WRITE miss gets a write error
+     - The WRITE completes with a memory error. No reissue
+   * - Writeback gets a write error
+     - Reissued once with WUSER set. Logged, counted, interrupt. A FLUSH
+       waiting for it completes with a memory error
+   * - Writeback reissue gets a write error
+     - The slice enters containment until reset
+   * - Single-bit cache ECC error
+     - Corrected in D2, counted, and the corrected line written at D7
+   * - Double-bit cache ECC error
+     - Line poisoned and made Dirty. An accumulating line becomes plain
+
+Every error is counted in lam_csr. The first error of each class since the
+log was last cleared is logged with its address and host, and raises the
+interrupt when enabled.
+
+Extent table updates
+--------------------
+
+An APB write to an extent is held in wait states until it takes effect.
+lam_xtbl marks the extent pending, and lam_sarb grants no new request to it
+while ports with other heads keep going. Each slice snapshots its requests
+that have been granted and have not issued their final slot, including those
+still in intake. A snapshot entry counts as drained once the trace record of
+its final slot has left the slice. When both slices report drained, lam_xtbl
+writes both RAM copies and completes the APB write. The requests checked
+against the old value therefore show on the trace port no later than the
+cycle in which the write completes, and the requests granted afterwards are
+checked against the new value.
+
+A RAM copy being written cannot take a lookup in that cycle. lam_xtbl raises
+xtbl_slice_busy, and the slice holds its intake for the cycle. An APB read
+of the extent window waits for a free cycle of slice 0's copy.
+
+After reset lam_xtbl clears both copies, one word per cycle, to every host
+denied and atomics disabled. The host ports and the extent window wait until
+the clear is done.
+
+Reset
+-----
+
+rst_n is asserted asynchronously and released through lam_rst_sync. All
+control state is reset, including valid bits, counters, free lists, FIFOs and
+state machines, and no logic relies on initial values. RAM contents are not
+reset, and each RAM word is written before it is read. No host port and no
+APB access is accepted while the engine is in reset or clearing its extent
+table. A reset in mid-traffic drops the requests in flight. The host link
+logic and the memory must be reset with the engine, as AXI requires of both
+ends.
+
+RAMs
+----
+
+The RAMs sit behind lam_ram_1r1w or lam_ram_1rw. The wrappers hold the
+behavioural model for simulation and, with LAM_ASAP7_MACROS defined, tile the
+ASAP7 platform macros. An array of 4,096 bits or fewer stays in flops. The
+fakeregfile macros are 1R1W with the write mask tied to all ones.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 10 46
+
+   * - Array (per slice)
+     - Words x bits
+     - Ports
+     - ASAP7 macros
+   * - Cache data, 16 lanes of 64 bits and 8 check bits
+     - 256 x 1152
+     - 1R1W
+     - 2 banks of 18 fakeregfile_128x64 (36). The 64-line build has
+       64 x 1152 in 18 fakeregfile_64x64
+   * - Request payload (data and mask)
+     - 256 x 576
+     - 1R1W
+     - 2 banks of 9 fakeregfile_128x64 (18)
+   * - Response payload
+     - 256 x 512
+     - 1R1W
+     - 2 banks of 8 fakeregfile_128x64 (16)
+   * - Write data buffer (data, strobes, poison)
+     - 34 x 577
+     - 1R1W
+     - 10 fakeregfile_64x64
+   * - Extent table copy, four extents of 9 bits a word
+     - 2048 x 36
+     - 1RW
+     - One fakeram7_2048x39, 3 bits spare
+
+Tags, cache states, lock entries, request-buffer control fields and slot
+contexts are in flops.
+
+Trace
+-----
+
+Every data-pipeline slot emits one record at D7. The slice registers it and
+lam_csr adds one more register before the trace port. The kinds are TR_OP
+(a request's slot), TR_FOLD, TR_WRITEBACK (which a fold-and-writeback
+slot also uses), TR_FLUSH and TR_POISON_WB. A record carries the host, tag,
+opcode, element type, line, sequence number, status, miss bit, poison and
+flags.
+
+Records of one slice are in issue order. The two slices serve disjoint
+lines, so their streams need no mutual order. The reference model replays
+each slice's records in order, and fold records mark where it must round.
+
+Build options
+-------------
+
+The options reach the units as parameters from lam_cfg_pkg, with one
+configuration per build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Parameter
+     - Effect
+   * - LAM_COMBINE
+     - Accumulating state, touched masks and the fold. Without it FADD_P
+       rounds in the storage format at each add
+   * - LAM_HALF
+     - BF16 and FP16 posted reductions and their widening
+   * - LAM_ECC
+     - SECDED on the cache data, with its correction in D2
+   * - LAM_CAS128
+     - CAS.B128 over two lanes
+   * - LAM_CACHE_LINES
+     - 256 entries per slice, or 64 for the layout run of one slice
+
+An operation that the build leaves out gets a request error at intake. The
+default build has all four options on and the minimal build has them all off.
+The accuracy target applies where LAM_COMBINE is on.
+
+Decisions
+---------
+
+The following decisions shape the design.
+
+- READ, WRITE and posted reductions address a line and ignore addr[5:0].
+  Fetching atomics address one element whose offset must be a multiple of its
+  size, and they ignore the byte mask. CAS takes the compare value at the
+  element's bytes and the new value at byte offset XOR 32. B128 is legal only
+  for CAS and only with LAM_CAS128.
+- A posted reduction applies to the elements whose bytes are all set in the
+  mask. A partly masked element is a request error, and an all-zero mask is a
+  legal no-op.
+- READ returns the line, fetching atomics return the old element at its bytes
+  with zero elsewhere, and other operations return zero data.
+- FLUSH carries its byte length in data[63:0] and covers every line that
+  overlaps its range.
+- Intake checks in the order decode, request, access, and an error has no
+  effect on memory. The legal opcode and type pairs are those of the
+  Operations section of the interface specification.
+- Each slot emits one trace record at D7. Requests see an extent update in
+  trace order, which sets the drained condition above.
+- Each accumulating entry has a touched-element mask, and the fold returns
+  untouched elements unchanged without flags.
+- Memory ORs WUSER into a line's poison on a write with partial strobes and
+  replaces it on a full-strobe write.
+- Write data is kept per write slot and W follows AW order.
+- A READ miss with a read error keeps its lock and entry, answers from its
+  return slot and rewrites the line poisoned from a second slot before
+  ownership passes.
+- A writeback that fails twice puts its slice in containment until reset.
+- The set hold and the pending extent are applied in lam_sarb, and responses
+  flow to the ports against two credits per host per slice.
