@@ -1,0 +1,201 @@
+// Assertions for lam_hport, bound into every host port.
+module lam_hport_chk
+  import lam_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 2,
+    localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1),
+    localparam int unsigned RSP_COUNT_W = $clog2(RSP_CREDITS + 1),
+    localparam int unsigned USE_W = $clog2(HOST_CAP + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                              xtbl_hport_ready,
+    input logic                                              host_req_valid,
+    input logic                                              host_req_ready,
+    input lam_host_req_t                                     host_req,
+    input logic                                              host_rsp_valid,
+    input logic                                              host_rsp_ready,
+    input lam_host_rsp_t                                     host_rsp,
+    input logic          [NUM_SLICES-1:0]                    hport_sarb_valid,
+    input lam_host_req_t [NUM_SLICES-1:0]                    hport_sarb_req,
+    input logic          [NUM_SLICES-1:0]                    sarb_hport_grant,
+    input logic          [NUM_SLICES-1:0]                    slice_hport_rsp_valid,
+    input lam_host_rsp_t [NUM_SLICES-1:0]                    slice_hport_rsp,
+    input logic          [NUM_SLICES-1:0]                    hport_slice_rsp_credit,
+    input logic                                              ingress_valid_q,
+    input lam_host_req_t                                     ingress_q,
+    input logic                                              ingress_leave,
+    input logic          [NUM_SLICES-1:0]                    queue_in_valid,
+    input logic          [NUM_SLICES-1:0]                    rsp_in_ready,
+    input logic          [NUM_SLICES-1:0][QUEUE_COUNT_W-1:0] queue_count,
+    input logic          [NUM_SLICES-1:0][  RSP_COUNT_W-1:0] rsp_count,
+    input logic          [NUM_SLICES-1:0][        USE_W-1:0] use_q,
+    input logic          [NUM_SLICES-1:0]                    flush_absorb,
+    input logic                                              flush_active_q,
+    input logic          [     TAG_W-1:0]                    flush_tag_q,
+    input logic                                              out_valid_q,
+    input logic          [  2**TAG_W-1:0]                    tag_busy_q
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // HOST REQUEST (properties of the host)
+  req_valid_held_a :
+  assert property (host_req_valid && !host_req_ready |=> host_req_valid);
+
+  req_payload_stable_a :
+  assert property (host_req_valid && !host_req_ready |=> $stable(host_req));
+
+  // HOST RESPONSE
+  rsp_valid_held_a :
+  assert property (host_rsp_valid && !host_rsp_ready |=> host_rsp_valid && $stable(host_rsp));
+
+  // RESET AND CLEAR WALK
+  ready_after_clear_a :
+  assert property (!xtbl_hport_ready |-> !host_req_ready);
+
+  // TAGS
+  leave_free_tag_a :
+  assert property (ingress_leave |-> !tag_busy_q[ingress_q.tag]);
+
+  ingress_held_a :
+  assert property (ingress_valid_q && !ingress_leave |=> ingress_valid_q && $stable(ingress_q));
+
+  deliver_busy_tag_a :
+  assert property (host_rsp_valid && host_rsp_ready |-> tag_busy_q[host_rsp.tag]);
+
+  // ARBITER HANDSHAKE
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_slice
+    grant_needs_valid_a :
+    assert property (sarb_hport_grant[slice] |-> hport_sarb_valid[slice]);
+
+    use_at_most_cap_a :
+    assert property (int'(use_q[slice]) <= HOST_CAP);
+
+    use_no_underflow_a :
+    assert property (slice_hport_rsp_valid[slice] && !sarb_hport_grant[slice]
+        |-> use_q[slice] != '0);
+
+    rsp_buffer_room_a :
+    assert property (slice_hport_rsp_valid[slice] |-> rsp_in_ready[slice]);
+
+    rsp_buffer_bound_a :
+    assert property (int'(rsp_count[slice]) <= RSP_CREDITS);
+
+    head_stable_a :
+    assert property (hport_sarb_valid[slice] && !sarb_hport_grant[slice]
+        |=> queue_count[slice] != '0 && $stable(
+        hport_sarb_req[slice]
+    ));
+  end
+
+  // FLUSH JOIN
+  absorb_when_open_a :
+  assert property (|flush_absorb |-> flush_active_q);
+
+  // TAG VECTOR CONSISTENCY
+  // Every busy tag is held by exactly one request or response of this host.
+  // A FLUSH holds one tag for its two halves, so its halves are tracked here
+  // and counted once.
+  logic [NUM_SLICES-1:0][QUEUE_COUNT_W-1:0] flush_in_queue_q;
+  logic [NUM_SLICES-1:0]                    flush_in_slice_q;
+  logic [NUM_SLICES-1:0]                    flush_in_buffer_q;
+  logic [NUM_SLICES-1:0]                    flush_rsp_arrive;
+  int                                       held_items;
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_flush_track
+    logic push_flush;
+    logic grant_flush;
+
+    assign push_flush = queue_in_valid[slice] && (ingress_q.op == OP_FLUSH);
+    assign grant_flush = sarb_hport_grant[slice] && (hport_sarb_req[slice].op == OP_FLUSH);
+    assign flush_rsp_arrive[slice] = slice_hport_rsp_valid[slice] && flush_active_q
+        && (slice_hport_rsp[slice].tag == flush_tag_q) && flush_in_slice_q[slice];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flush_in_queue_q[slice]  <= '0;
+        flush_in_slice_q[slice]  <= 1'b0;
+        flush_in_buffer_q[slice] <= 1'b0;
+      end else begin
+        flush_in_queue_q[slice] <= flush_in_queue_q[slice] + QUEUE_COUNT_W'(push_flush)
+            - QUEUE_COUNT_W'(grant_flush);
+        if (grant_flush) begin
+          flush_in_slice_q[slice] <= 1'b1;
+        end else if (flush_rsp_arrive[slice]) begin
+          flush_in_slice_q[slice] <= 1'b0;
+        end
+        if (flush_rsp_arrive[slice] && !flush_absorb[slice]) begin
+          flush_in_buffer_q[slice] <= 1'b1;
+        end else if (flush_absorb[slice]) begin
+          flush_in_buffer_q[slice] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    held_items = int'(out_valid_q) + int'(flush_active_q);
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      held_items += int'(queue_count[slice]) - int'(flush_in_queue_q[slice]);
+      held_items += int'(use_q[slice]) - int'(flush_in_slice_q[slice]);
+      held_items += int'(rsp_count[slice]) - int'(flush_in_buffer_q[slice]);
+    end
+  end
+
+  tag_count_a :
+  assert property ($countones(tag_busy_q) == held_items);
+
+  // CREDITS
+  // Credits return one cycle after the response leaves the buffer.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_credit
+    credit_after_pop_a :
+    assert property (hport_slice_rsp_credit[slice] |-> $past(
+        rsp_count[slice] != '0 || slice_hport_rsp_valid[slice]
+    ));
+  end
+
+  // KNOWN CONTROL
+  control_known_a :
+  assert property (!$isunknown(
+      {host_req_ready, host_rsp_valid, hport_sarb_valid, hport_slice_rsp_credit}
+  ));
+
+endmodule
+
+bind lam_hport lam_hport_chk #(
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) hport_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .xtbl_hport_ready      (xtbl_hport_ready),
+    .host_req_valid        (host_req_valid),
+    .host_req_ready        (host_req_ready),
+    .host_req              (host_req),
+    .host_rsp_valid        (host_rsp_valid),
+    .host_rsp_ready        (host_rsp_ready),
+    .host_rsp              (host_rsp),
+    .hport_sarb_valid      (hport_sarb_valid),
+    .hport_sarb_req        (hport_sarb_req),
+    .sarb_hport_grant      (sarb_hport_grant),
+    .slice_hport_rsp_valid (slice_hport_rsp_valid),
+    .slice_hport_rsp       (slice_hport_rsp),
+    .hport_slice_rsp_credit(hport_slice_rsp_credit),
+    .ingress_valid_q       (ingress_valid_q),
+    .ingress_q             (ingress_q),
+    .ingress_leave         (ingress_leave),
+    .queue_in_valid        (queue_in_valid),
+    .rsp_in_ready          (rsp_in_ready),
+    .queue_count           (queue_count),
+    .rsp_count             (rsp_count),
+    .use_q                 (use_q),
+    .flush_absorb          (flush_absorb),
+    .flush_active_q        (flush_active_q),
+    .flush_tag_q           (flush_tag_q),
+    .out_valid_q           (out_valid_q),
+    .tag_busy_q            (tag_busy_q)
+);

@@ -1,0 +1,390 @@
+// Host port: ingress queues per slice, request-buffer counts, tags and the response merge.
+module lam_hport
+  import lam_pkg::*;
+#(
+    parameter  int unsigned QUEUE_DEPTH = 2,
+    localparam int unsigned SET_FIELD_W = 5
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic xtbl_hport_ready,
+
+    // HOST REQUEST AND RESPONSE
+    input  logic          host_req_valid,
+    output logic          host_req_ready,
+    input  lam_host_req_t host_req,
+    output logic          host_rsp_valid,
+    input  logic          host_rsp_ready,
+    output lam_host_rsp_t host_rsp,
+
+    // ARBITER
+    output logic [NUM_SLICES-1:0] hport_sarb_valid,
+    output lam_host_req_t [NUM_SLICES-1:0] hport_sarb_req,
+    output logic [NUM_SLICES-1:0][EXTENT_W-1:0] hport_sarb_extent,
+    output logic [NUM_SLICES-1:0][SET_FIELD_W-1:0] hport_sarb_set,
+    output logic [NUM_SLICES-1:0] hport_sarb_shared,  // a grant takes a shared entry
+    output logic [NUM_SLICES-1:0] hport_sarb_release,  // a shared entry is returned
+    input logic [NUM_SLICES-1:0] sarb_hport_grant,
+
+    // SLICE RESPONSES FOR THIS HOST
+    input  logic          [NUM_SLICES-1:0] slice_hport_rsp_valid,
+    input  lam_host_rsp_t [NUM_SLICES-1:0] slice_hport_rsp,
+    output logic          [NUM_SLICES-1:0] hport_slice_rsp_credit
+);
+
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned RSP_COUNT_W = $clog2(RSP_CREDITS + 1);
+  localparam int unsigned NUM_TAGS = 2 ** TAG_W;
+  localparam int unsigned USE_W = $clog2(HOST_CAP + 1);
+  localparam logic [USE_W-1:0] USE_RESERVE = USE_W'(HOST_RESERVE);
+  localparam logic [USE_W-1:0] USE_CAP = USE_W'(HOST_CAP);
+  localparam int unsigned ROUTE_W = EXTENT_W + SET_FIELD_W;
+  localparam int unsigned SET_LSB = LINE_OFFSET_W + 1;
+
+  // Rank of a status when the two halves of a FLUSH are joined. Intake
+  // errors outrank a memory error, in the order in which intake checks them.
+  function automatic logic [2:0] status_rank(lam_status_e status);
+    unique case (status)
+      ST_DECODE_ERR:  return 3'd4;
+      ST_REQUEST_ERR: return 3'd3;
+      ST_ACCESS_ERR:  return 3'd2;
+      ST_MEM_ERR:     return 3'd1;
+      default:        return 3'd0;
+    endcase
+  endfunction
+
+  // INGRESS REGISTER
+  // Every request is taken into this register, and its tag and room are
+  // checked as it leaves, so host_req_ready comes from flops. A request whose
+  // tag is busy stays here and holds the requests behind it.
+  logic                                              ingress_valid_q;
+  lam_host_req_t                                     ingress_q;
+  logic                                              ingress_slice;
+  logic                                              ingress_is_flush;
+  logic                                              ingress_tag_busy;
+  logic                                              ingress_room;
+  logic                                              ingress_leave;
+  logic                                              req_accept;
+  logic          [NUM_SLICES-1:0]                    queue_in_valid;
+  logic          [NUM_SLICES-1:0]                    queue_in_ready;
+  logic          [NUM_SLICES-1:0]                    queue_out_valid;
+  logic          [NUM_SLICES-1:0][QUEUE_COUNT_W-1:0] queue_count;
+
+  logic          [  NUM_TAGS-1:0]                    tag_busy_q;
+  logic                                              flush_active_q;
+
+  assign ingress_slice = ingress_q.addr[SLICE_BIT];
+  assign ingress_is_flush = (ingress_q.op == OP_FLUSH);
+  assign ingress_tag_busy = tag_busy_q[ingress_q.tag];
+
+  // A FLUSH needs room in both queues and waits while an earlier one is open.
+  assign ingress_room = ingress_is_flush ? (&queue_in_ready && !flush_active_q)
+                                         : queue_in_ready[ingress_slice];
+  assign ingress_leave = ingress_valid_q && !ingress_tag_busy && ingress_room;
+
+  assign host_req_ready = xtbl_hport_ready && (!ingress_valid_q || ingress_leave);
+  assign req_accept = host_req_valid && host_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingress_valid_q <= 1'b0;
+    end else if (host_req_ready) begin
+      ingress_valid_q <= host_req_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_accept) begin
+      ingress_q <= host_req;
+    end
+  end
+
+  // INGRESS QUEUES
+  // Fall-through, so a request taken in cycle 0 is presented to the arbiter
+  // in cycle 1. A narrow copy of each queue holds the fields that the
+  // arbiter checks, so its eligibility logic does not wait for the wide
+  // fall-through select.
+
+  logic [   ROUTE_W-1:0]                    ingress_route;
+  logic [NUM_SLICES-1:0]                    route_in_ready;
+  logic [NUM_SLICES-1:0]                    route_out_valid;
+  logic [NUM_SLICES-1:0][QUEUE_COUNT_W-1:0] route_count;
+
+  assign ingress_route = {
+    ingress_q.addr[EXTENT_LSB+:EXTENT_W], ingress_q.addr[SET_LSB+:SET_FIELD_W]
+  };
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_queue
+    assign queue_in_valid[slice] = ingress_leave
+        && (ingress_is_flush || (ingress_slice == 1'(slice)));
+
+    lam_fifo #(
+        .WIDTH       (ROUTE_W),
+        .DEPTH       (QUEUE_DEPTH),
+        .FALL_THROUGH(1'b1)
+    ) route_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (queue_in_valid[slice]),
+        .in_ready (route_in_ready[slice]),
+        .in_data  (ingress_route),
+        .out_valid(route_out_valid[slice]),
+        .out_ready(sarb_hport_grant[slice]),
+        .out_data ({hport_sarb_extent[slice], hport_sarb_set[slice]}),
+        .count    (route_count[slice])
+    );
+
+    lam_fifo #(
+        .WIDTH       ($bits(lam_host_req_t)),
+        .DEPTH       (QUEUE_DEPTH),
+        .FALL_THROUGH(1'b1)
+    ) queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (queue_in_valid[slice]),
+        .in_ready (queue_in_ready[slice]),
+        .in_data  (ingress_q),
+        .out_valid(queue_out_valid[slice]),
+        .out_ready(sarb_hport_grant[slice]),
+        .out_data (hport_sarb_req[slice]),
+        .count    (queue_count[slice])
+    );
+  end
+
+  // REQUEST-BUFFER USE PER SLICE
+  // A grant counts one entry and a response from the slice frees one. Use
+  // above the reserve is drawn from the shared pool counted in the arbiter.
+  logic [NUM_SLICES-1:0][USE_W-1:0] use_q;
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_use
+    logic use_up;
+    logic use_down;
+
+    assign use_up   = sarb_hport_grant[slice];
+    assign use_down = slice_hport_rsp_valid[slice];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        use_q[slice] <= '0;
+      end else if (use_up != use_down) begin
+        use_q[slice] <= use_up ? use_q[slice] + 1'b1 : use_q[slice] - 1'b1;
+      end
+    end
+
+    assign hport_sarb_valid[slice] = queue_out_valid[slice] && (use_q[slice] < USE_CAP);
+    assign hport_sarb_shared[slice] = (use_q[slice] >= USE_RESERVE);
+
+    // A grant and a response in one cycle leave the shared use unchanged.
+    assign hport_sarb_release[slice] = use_down
+        && ((use_q[slice] > USE_RESERVE) || ((use_q[slice] == USE_RESERVE) && use_up));
+  end
+
+  // RESPONSE BUFFERS
+  // Fall-through, so a response presented by a slice reaches the output
+  // register in the same cycle.
+  logic          [NUM_SLICES-1:0]                  rsp_in_ready;
+  logic          [NUM_SLICES-1:0]                  rsp_head_valid;
+  lam_host_rsp_t [NUM_SLICES-1:0]                  rsp_head;
+  logic          [NUM_SLICES-1:0]                  rsp_pop;
+  logic          [NUM_SLICES-1:0][RSP_COUNT_W-1:0] rsp_count;
+  logic          [NUM_SLICES-1:0]                  credit_q;
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_rsp_buffer
+    lam_fifo #(
+        .WIDTH       ($bits(lam_host_rsp_t)),
+        .DEPTH       (RSP_CREDITS),
+        .FALL_THROUGH(1'b1)
+    ) rsp_buffer (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (slice_hport_rsp_valid[slice]),
+        .in_ready (rsp_in_ready[slice]),
+        .in_data  (slice_hport_rsp[slice]),
+        .out_valid(rsp_head_valid[slice]),
+        .out_ready(rsp_pop[slice]),
+        .out_data (rsp_head[slice]),
+        .count    (rsp_count[slice])
+    );
+  end
+
+  // One credit goes back to the slice for every response taken from its buffer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= rsp_pop;
+    end
+  end
+
+  assign hport_slice_rsp_credit = credit_q;
+
+  // FLUSH JOIN
+  // The halves are taken from the response buffers as they arrive. A FLUSH
+  // returns no data and no match bit, so only status, poison and flags are kept.
+  logic          [     TAG_W-1:0] flush_tag_q;
+  logic          [NUM_SLICES-1:0] flush_half_q;
+  lam_status_e                    flush_status_q;
+  logic                           flush_poison_q;
+  lam_fflags_t                    flush_flags_q;
+  lam_status_e                    flush_status_next;
+  logic                           flush_poison_next;
+  lam_fflags_t                    flush_flags_next;
+  logic          [NUM_SLICES-1:0] rsp_head_is_flush;
+  logic          [NUM_SLICES-1:0] flush_absorb;
+  logic                           flush_open;
+  logic                           flush_joined;
+  logic                           flush_release;
+  lam_host_rsp_t                  flush_rsp;
+
+  // While a FLUSH is open no other request of this host can carry its tag.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_flush_match
+    assign rsp_head_is_flush[slice] = rsp_head_valid[slice] && flush_active_q
+        && !flush_half_q[slice] && (rsp_head[slice].tag == flush_tag_q);
+  end
+
+  assign flush_absorb = rsp_head_is_flush;
+  assign flush_joined = flush_active_q && (&flush_half_q);
+  assign flush_open   = ingress_leave && ingress_is_flush;
+
+  always_comb begin
+    flush_status_next = flush_status_q;
+    flush_poison_next = flush_poison_q;
+    flush_flags_next  = flush_flags_q;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      if (flush_absorb[slice]) begin
+        if (status_rank(rsp_head[slice].status) > status_rank(flush_status_next)) begin
+          flush_status_next = rsp_head[slice].status;
+        end
+        flush_poison_next = flush_poison_next | rsp_head[slice].poison;
+        flush_flags_next  = flush_flags_next | rsp_head[slice].flags;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_active_q <= 1'b0;
+      flush_half_q   <= '0;
+    end else if (flush_open) begin
+      flush_active_q <= 1'b1;
+      flush_half_q   <= '0;
+    end else if (flush_release) begin
+      flush_active_q <= 1'b0;
+      flush_half_q   <= '0;
+    end else begin
+      flush_half_q <= flush_half_q | flush_absorb;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_open) begin
+      flush_tag_q    <= ingress_q.tag;
+      flush_status_q <= ST_OK;
+      flush_poison_q <= 1'b0;
+      flush_flags_q  <= '0;
+    end else if (|flush_absorb) begin
+      flush_status_q <= flush_status_next;
+      flush_poison_q <= flush_poison_next;
+      flush_flags_q  <= flush_flags_next;
+    end
+  end
+
+  always_comb begin
+    flush_rsp = '0;
+    flush_rsp.tag = flush_tag_q;
+    flush_rsp.status = flush_status_q;
+    flush_rsp.poison = flush_poison_q;
+    flush_rsp.flags = flush_flags_q;
+  end
+
+  // OUTPUT REGISTER
+  // A joined FLUSH goes first. Otherwise the two slices take turns.
+  logic                           out_valid_q;
+  lam_host_rsp_t                  out_q;
+  logic                           out_load_ok;
+  logic          [NUM_SLICES-1:0] rsp_offer;
+  logic          [NUM_SLICES-1:0] rsp_take;
+  logic                           slice_turn_q;
+  logic                           out_load;
+  lam_host_rsp_t                  out_next;
+
+  assign out_load_ok = !out_valid_q || host_rsp_ready;
+  assign rsp_offer   = rsp_head_valid & ~rsp_head_is_flush;
+
+  always_comb begin
+    rsp_take = '0;
+    flush_release = 1'b0;
+    out_next = flush_rsp;
+    if (out_load_ok) begin
+      if (flush_joined) begin
+        flush_release = 1'b1;
+      end else if (rsp_offer[slice_turn_q]) begin
+        rsp_take[slice_turn_q] = 1'b1;
+        out_next = rsp_head[slice_turn_q];
+      end else if (rsp_offer[!slice_turn_q]) begin
+        rsp_take[!slice_turn_q] = 1'b1;
+        out_next = rsp_head[!slice_turn_q];
+      end
+    end
+  end
+
+  assign out_load = flush_release || (|rsp_take);
+  assign rsp_pop  = rsp_take | flush_absorb;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      slice_turn_q <= 1'b0;
+    end else begin
+      if (out_load_ok) begin
+        out_valid_q <= out_load;
+      end
+      if (|rsp_take) begin
+        slice_turn_q <= rsp_take[0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      out_q <= out_next;
+    end
+  end
+
+  assign host_rsp_valid = out_valid_q;
+  assign host_rsp = out_q;
+
+  // OUTSTANDING TAGS
+  // A tag is busy from leaving the ingress register until its response is
+  // taken by the host.
+  logic             rsp_deliver;
+  logic [TAG_W-1:0] deliver_tag;
+
+  assign rsp_deliver = host_rsp_valid && host_rsp_ready;
+  assign deliver_tag = host_rsp.tag;
+
+  for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : gen_tag
+    logic tag_set;
+    logic tag_clear;
+
+    assign tag_set   = ingress_leave && (ingress_q.tag == TAG_W'(tag));
+    assign tag_clear = rsp_deliver && (deliver_tag == TAG_W'(tag));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tag_busy_q[tag] <= 1'b0;
+      end else if (tag_set || tag_clear) begin
+        tag_busy_q[tag] <= tag_set;
+      end
+    end
+  end
+
+  // QUEUE STATUS
+  // Read by the bound checker only.
+  logic unused_queue_status;
+
+  assign unused_queue_status = ^{queue_count, rsp_count, rsp_in_ready, route_in_ready,
+                                 route_out_valid, route_count};
+
+endmodule
