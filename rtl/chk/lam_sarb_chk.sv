@@ -1,0 +1,124 @@
+// Assertions for lam_sarb.
+module lam_sarb_chk
+  import lam_pkg::*;
+#(
+    parameter int unsigned LAM_CACHE_LINES = 256,
+    localparam int unsigned SHARED_ENTRIES = RBUF_ENTRIES - NUM_HOSTS * HOST_RESERVE,
+    localparam int unsigned POOL_W = $clog2(SHARED_ENTRIES + 1),
+    localparam int unsigned SET_W = $clog2(LAM_CACHE_LINES / CACHE_WAYS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0] hport_sarb_valid,
+    input lam_host_req_t  [ NUM_HOSTS-1:0][NUM_SLICES-1:0] hport_sarb_req,
+    input logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0] hport_sarb_shared,
+    input logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0] hport_sarb_release,
+    input logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0] sarb_hport_grant,
+    input logic                                            xtbl_sarb_pending_valid,
+    input logic           [  EXTENT_W-1:0]                 xtbl_sarb_pending_extent,
+    input logic           [NUM_SLICES-1:0][          31:0] slice_sarb_set_hold,
+    input logic           [NUM_SLICES-1:0]                 sarb_slice_valid,
+    input lam_slice_req_t [NUM_SLICES-1:0]                 sarb_slice_req,
+    input logic           [NUM_SLICES-1:0]                 slice_sarb_ready,
+    input logic           [NUM_SLICES-1:0][    POOL_W-1:0] pool
+);
+
+  localparam int unsigned SET_LSB = LINE_OFFSET_W + 1;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_slice
+    logic [NUM_HOSTS-1:0] grant;
+    logic [NUM_HOSTS-1:0] release_entry;
+    logic [NUM_HOSTS-1:0] shared_grant;
+
+    for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_host
+      lam_host_req_t head;
+
+      assign head = hport_sarb_req[host][slice];
+      assign grant[host] = sarb_hport_grant[host][slice];
+      assign release_entry[host] = hport_sarb_release[host][slice];
+      assign shared_grant[host] = grant[host] && hport_sarb_shared[host][slice];
+
+      // GRANT RULES
+      grant_needs_valid_a :
+      assert property (grant[host] |-> hport_sarb_valid[host][slice]);
+
+      no_grant_pending_extent_a :
+      assert property (grant[host] && xtbl_sarb_pending_valid
+          |-> head.addr[EXTENT_LSB+:EXTENT_W] != xtbl_sarb_pending_extent);
+
+      no_grant_held_set_a :
+      assert property (grant[host] |-> !slice_sarb_set_hold[slice][head.addr[SET_LSB+:SET_W]]);
+
+      no_grant_empty_pool_a :
+      assert property (grant[host] && hport_sarb_shared[host][slice] |-> pool[slice] != '0);
+
+      // The granted request reaches the slice with its host index.
+      grant_lands_a :
+      assert property (grant[host] |=> sarb_slice_valid[slice]
+          && sarb_slice_req[slice].host == HOST_W'(host)
+          && sarb_slice_req[slice].req == $past(
+          head
+      ));
+    end
+
+    // ONE GRANT PER SLICE PER CYCLE
+    one_grant_a :
+    assert property ($onehot0(grant));
+
+    one_release_a :
+    assert property ($onehot0(release_entry));
+
+    no_grant_when_stalled_a :
+    assert property (sarb_slice_valid[slice] && !slice_sarb_ready[slice] |-> grant == '0);
+
+    // ARBITRATE REGISTER
+    slice_valid_held_a :
+    assert property (sarb_slice_valid[slice] && !slice_sarb_ready[slice]
+        |=> sarb_slice_valid[slice] && $stable(
+        sarb_slice_req[slice]
+    ));
+
+    // SHARED POOL
+    pool_bound_a :
+    assert property (int'(pool[slice]) <= SHARED_ENTRIES);
+
+    pool_step_a :
+    assert property (1'b1 |=> int'(pool[slice]) == int'($past(
+        pool[slice]
+    )) - int'($past(
+        |shared_grant
+    )) + int'($past(
+        |release_entry
+    )));
+  end
+
+  // KNOWN CONTROL
+  control_known_a :
+  assert property (!$isunknown({sarb_hport_grant, sarb_slice_valid}));
+
+endmodule
+
+bind lam_sarb lam_sarb_chk #(
+    .LAM_CACHE_LINES(LAM_CACHE_LINES)
+) sarb_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .hport_sarb_valid        (hport_sarb_valid),
+    .hport_sarb_req          (hport_sarb_req),
+    .hport_sarb_shared       (hport_sarb_shared),
+    .hport_sarb_release      (hport_sarb_release),
+    .sarb_hport_grant        (sarb_hport_grant),
+    .xtbl_sarb_pending_valid (xtbl_sarb_pending_valid),
+    .xtbl_sarb_pending_extent(xtbl_sarb_pending_extent),
+    .slice_sarb_set_hold     (slice_sarb_set_hold),
+    .sarb_slice_valid        (sarb_slice_valid),
+    .sarb_slice_req          (sarb_slice_req),
+    .slice_sarb_ready        (slice_sarb_ready),
+    .pool                    (pool_q)
+);
