@@ -1,0 +1,81 @@
+// Assertions for lam_csr.
+module lam_csr_chk
+  import lam_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  apb_psel,
+    input logic                  apb_penable,
+    input logic                  apb_pwrite,
+    input logic [APB_ADDR_W-1:0] apb_paddr,
+    input logic [APB_DATA_W-1:0] apb_pwdata,
+    input logic                  apb_pready,
+    input logic                  apb_pslverr,
+    input logic                  xtbl_csr_ready,
+
+    input logic       [NUM_SLICES-1:0] slice_csr_trace_valid,
+    input lam_trace_t [NUM_SLICES-1:0] slice_csr_trace,
+    input logic       [NUM_SLICES-1:0] trace_valid,
+    input lam_trace_t [NUM_SLICES-1:0] trace
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // APB MANAGER (properties of the manager)
+  setup_then_access_a :
+  assert property (apb_psel && !apb_penable |=> apb_psel && apb_penable);
+
+  access_held_a :
+  assert property (apb_psel && apb_penable && !apb_pready |=> apb_psel && apb_penable && $stable(
+      {apb_pwrite, apb_paddr, apb_pwdata}
+  ));
+
+  // APB SUBORDINATE
+  ready_in_access_a :
+  assert property (apb_pready |-> apb_psel && apb_penable);
+
+  ready_pulse_a :
+  assert property (apb_pready |=> !apb_pready);
+
+  slverr_with_ready_a :
+  assert property (apb_pslverr |-> apb_pready);
+
+  no_access_in_clear_a :
+  assert property (!xtbl_csr_ready |-> !apb_pready);
+
+  // Register accesses take no wait state.
+  register_no_wait_a :
+  assert property (xtbl_csr_ready && apb_psel && !apb_penable && (apb_paddr < REG_EXTENT)
+      |=> apb_pready);
+
+  // TRACE PORT
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_trace
+    trace_delay_a :
+    assert property (trace_valid[slice] == $past(slice_csr_trace_valid[slice]));
+
+    trace_payload_a :
+    assert property (trace_valid[slice] |-> trace[slice] == $past(slice_csr_trace[slice]));
+  end
+
+endmodule
+
+bind lam_csr lam_csr_chk csr_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .apb_psel             (apb_psel),
+    .apb_penable          (apb_penable),
+    .apb_pwrite           (apb_pwrite),
+    .apb_paddr            (apb_paddr),
+    .apb_pwdata           (apb_pwdata),
+    .apb_pready           (apb_pready),
+    .apb_pslverr          (apb_pslverr),
+    .xtbl_csr_ready       (xtbl_csr_ready),
+    .slice_csr_trace_valid(slice_csr_trace_valid),
+    .slice_csr_trace      (slice_csr_trace),
+    .trace_valid          (trace_valid),
+    .trace                (trace)
+);
