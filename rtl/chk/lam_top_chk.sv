@@ -1,0 +1,102 @@
+// Assertions across the front end and the slices, bound into lam_top.
+module lam_top_chk
+  import lam_pkg::*;
+(
+    input logic clk,
+    input logic rst_sync_n,
+
+    input logic [NUM_HOSTS-1:0] host_req_ready,
+    input logic [NUM_HOSTS-1:0] host_rsp_valid,
+    input logic                 apb_pready,
+    input logic                 irq,
+
+    input logic           [NUM_SLICES-1:0]                slice_hport_rsp_valid,
+    input lam_slice_rsp_t [NUM_SLICES-1:0]                slice_hport_rsp,
+    input logic           [NUM_SLICES-1:0][NUM_HOSTS-1:0] hport_slice_rsp_credit
+);
+
+  localparam int unsigned SHARED_ENTRIES = RBUF_ENTRIES - NUM_HOSTS * HOST_RESERVE;
+  localparam int unsigned CREDIT_COUNT_W = $clog2(RSP_CREDITS + 1);
+  localparam int unsigned USE_W = $clog2(HOST_CAP + 1);
+  localparam int unsigned POOL_W = $clog2(SHARED_ENTRIES + 1);
+
+  // INTERNAL STATE
+  // Reached by upward names from the instance that lam_top binds.
+  logic [NUM_HOSTS-1:0][NUM_SLICES-1:0][USE_W-1:0] hport_use;
+  logic [NUM_SLICES-1:0][POOL_W-1:0] pool_free;
+
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_use
+    assign hport_use[host] = gen_hport[host].hport.use_q;
+  end
+
+  assign pool_free = sarb.pool_q;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // RESET
+  // Checked with the raw reset, so these hold while it is asserted.
+  quiet_in_reset_a :
+  assert property (@(posedge clk) !rst_sync_n |-> host_req_ready == '0 && host_rsp_valid == '0
+      && !apb_pready && !irq);
+
+  // SHARED POOL
+  // Per slice, the free shared entries and every host's use above its
+  // reserve add up to the pool size.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_pool
+    int shared_total;
+
+    always_comb begin
+      shared_total = int'(pool_free[slice]);
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (int'(hport_use[host][slice]) > HOST_RESERVE) begin
+          shared_total += int'(hport_use[host][slice]) - HOST_RESERVE;
+        end
+      end
+    end
+
+    pool_conserved_a :
+    assert property (disable iff (!rst_sync_n) shared_total == SHARED_ENTRIES);
+  end
+
+  // RESPONSE CREDITS
+  // A slice starts with RSP_CREDITS per host and sends a response only while
+  // it holds one.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_credit_slice
+    for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_credit_host
+      logic [CREDIT_COUNT_W-1:0] credits_q;
+      logic                      spend;
+      logic                      refund;
+
+      assign spend = slice_hport_rsp_valid[slice] && (slice_hport_rsp[slice].host == HOST_W'(host));
+      assign refund = hport_slice_rsp_credit[slice][host];
+
+      always_ff @(posedge clk or negedge rst_sync_n) begin
+        if (!rst_sync_n) begin
+          credits_q <= CREDIT_COUNT_W'(RSP_CREDITS);
+        end else begin
+          credits_q <= credits_q - CREDIT_COUNT_W'(spend) + CREDIT_COUNT_W'(refund);
+        end
+      end
+
+      response_with_credit_a :
+      assert property (disable iff (!rst_sync_n) spend |-> credits_q != '0);
+
+      credit_bound_a :
+      assert property (disable iff (!rst_sync_n) int'(credits_q) <= RSP_CREDITS);
+    end
+  end
+
+endmodule
+
+bind lam_top lam_top_chk top_chk (
+    .clk                   (clk),
+    .rst_sync_n            (rst_sync_n),
+    .host_req_ready        (host_req_ready),
+    .host_rsp_valid        (host_rsp_valid),
+    .apb_pready            (apb_pready),
+    .irq                   (irq),
+    .slice_hport_rsp_valid (slice_hport_rsp_valid),
+    .slice_hport_rsp       (slice_hport_rsp),
+    .hport_slice_rsp_credit(hport_slice_rsp_credit)
+);

@@ -1,0 +1,298 @@
+// Lamprey-AMO engine: eight host ports, two slices, extent table and registers.
+module lam_top
+  import lam_pkg::*;
+#(
+    parameter bit LAM_COMBINE = lam_cfg_pkg::LAM_COMBINE,
+    parameter bit LAM_HALF = lam_cfg_pkg::LAM_HALF,
+    parameter bit LAM_ECC = lam_cfg_pkg::LAM_ECC,
+    parameter bit LAM_CAS128 = lam_cfg_pkg::LAM_CAS128,
+    parameter int unsigned LAM_CACHE_LINES = lam_cfg_pkg::LAM_CACHE_LINES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // HOST PORTS
+    input  logic          [NUM_HOSTS-1:0] host_req_valid,
+    output logic          [NUM_HOSTS-1:0] host_req_ready,
+    input  lam_host_req_t [NUM_HOSTS-1:0] host_req,
+    output logic          [NUM_HOSTS-1:0] host_rsp_valid,
+    input  logic          [NUM_HOSTS-1:0] host_rsp_ready,
+    output lam_host_rsp_t [NUM_HOSTS-1:0] host_rsp,
+
+    // AXI4 MANAGERS
+    output logic        [NUM_SLICES-1:0] axi_awvalid,
+    input  logic        [NUM_SLICES-1:0] axi_awready,
+    output lam_axi_ax_t [NUM_SLICES-1:0] axi_aw,
+    output logic        [NUM_SLICES-1:0] axi_wvalid,
+    input  logic        [NUM_SLICES-1:0] axi_wready,
+    output lam_axi_w_t  [NUM_SLICES-1:0] axi_w,
+    input  logic        [NUM_SLICES-1:0] axi_bvalid,
+    output logic        [NUM_SLICES-1:0] axi_bready,
+    input  lam_axi_b_t  [NUM_SLICES-1:0] axi_b,
+    output logic        [NUM_SLICES-1:0] axi_arvalid,
+    input  logic        [NUM_SLICES-1:0] axi_arready,
+    output lam_axi_ax_t [NUM_SLICES-1:0] axi_ar,
+    input  logic        [NUM_SLICES-1:0] axi_rvalid,
+    output logic        [NUM_SLICES-1:0] axi_rready,
+    input  lam_axi_r_t  [NUM_SLICES-1:0] axi_r,
+
+    // APB4 SUBORDINATE
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    input  logic [           3:0] apb_pstrb,
+    input  logic [           2:0] apb_pprot,
+    output logic                  apb_pready,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pslverr,
+
+    // COMMIT TRACE
+    output logic       [NUM_SLICES-1:0] trace_valid,
+    output lam_trace_t [NUM_SLICES-1:0] trace,
+
+    output logic irq
+);
+
+  // RESET
+  logic rst_sync_n;
+
+  lam_rst_sync reset_sync (
+      .clk        (clk),
+      .rst_async_n(rst_n),
+      .rst_sync_n (rst_sync_n)
+  );
+
+  // HOST PORTS TO ARBITER
+  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0]               hport_sarb_valid;
+  lam_host_req_t  [ NUM_HOSTS-1:0][NUM_SLICES-1:0]               hport_sarb_req;
+  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0][EXTENT_W-1:0] hport_sarb_extent;
+  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0][         4:0] hport_sarb_set;
+  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0]               hport_sarb_shared;
+  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0]               hport_sarb_release;
+  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0]               sarb_hport_grant;
+
+  // ARBITER TO SLICES
+  logic           [NUM_SLICES-1:0]                               sarb_slice_valid;
+  lam_slice_req_t [NUM_SLICES-1:0]                               sarb_slice_req;
+  logic           [NUM_SLICES-1:0]                               slice_sarb_ready;
+  logic           [NUM_SLICES-1:0][          31:0]               slice_sarb_set_hold;
+
+  // EXTENT TABLE
+  logic                                                          xtbl_ready;
+  logic                                                          xtbl_sarb_pending_valid;
+  logic           [  EXTENT_W-1:0]                               xtbl_sarb_pending_extent;
+  logic           [NUM_SLICES-1:0]                               slice_xtbl_lookup_valid;
+  logic           [NUM_SLICES-1:0][  EXTENT_W-1:0]               slice_xtbl_lookup_extent;
+  lam_extent_t    [NUM_SLICES-1:0]                               xtbl_slice_entry;
+  logic           [NUM_SLICES-1:0]                               xtbl_slice_busy;
+  logic           [NUM_SLICES-1:0]                               xtbl_slice_snapshot;
+  logic           [NUM_SLICES-1:0]                               slice_xtbl_drained;
+  logic           [NUM_SLICES-1:0][  EXTENT_W-1:0]               sarb_xtbl_extent;
+
+  logic                                                          csr_xtbl_valid;
+  logic                                                          csr_xtbl_write;
+  logic           [  EXTENT_W-1:0]                               csr_xtbl_extent;
+  lam_extent_t                                                   csr_xtbl_wdata;
+  logic                                                          xtbl_csr_done;
+  lam_extent_t                                                   xtbl_csr_rdata;
+
+  // SLICE RESPONSES
+  logic           [NUM_SLICES-1:0]                               slice_hport_rsp_valid;
+  lam_slice_rsp_t [NUM_SLICES-1:0]                               slice_hport_rsp;
+  logic           [NUM_SLICES-1:0][ NUM_HOSTS-1:0]               hport_slice_rsp_credit;
+  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0]               hport_rsp_credit;
+  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0]               slice_rsp_valid_for_host;
+  lam_host_rsp_t  [NUM_SLICES-1:0]                               slice_rsp_payload;
+
+  // SLICES TO REGISTERS
+  logic           [NUM_SLICES-1:0]                               slice_csr_trace_valid;
+  lam_trace_t     [NUM_SLICES-1:0]                               slice_csr_trace;
+  lam_slice_evt_t [NUM_SLICES-1:0]                               slice_csr_evt;
+  logic           [NUM_SLICES-1:0][           3:0]               slice_csr_err_valid;
+  lam_err_rec_t   [NUM_SLICES-1:0][           3:0]               slice_csr_err;
+  logic           [NUM_SLICES-1:0]                               slice_csr_fflags_valid;
+  lam_fflags_t    [NUM_SLICES-1:0]                               slice_csr_fflags;
+  logic           [NUM_SLICES-1:0]                               slice_csr_contained;
+
+  // RESPONSE ROUTING
+  // Each slice response is steered to the port of its host, and each port
+  // returns its credits to the slice that sent the response.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_rsp_payload
+    assign slice_rsp_payload[slice] = slice_hport_rsp[slice].rsp;
+  end
+
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_rsp_route
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_route_slice
+      assign slice_rsp_valid_for_host[host][slice] = slice_hport_rsp_valid[slice]
+          && (slice_hport_rsp[slice].host == HOST_W'(host));
+      assign hport_slice_rsp_credit[slice][host] = hport_rsp_credit[host][slice];
+    end
+  end
+
+  // HOST PORTS
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_hport
+    lam_hport hport (
+        .clk                   (clk),
+        .rst_n                 (rst_sync_n),
+        .xtbl_hport_ready      (xtbl_ready),
+        .host_req_valid        (host_req_valid[host]),
+        .host_req_ready        (host_req_ready[host]),
+        .host_req              (host_req[host]),
+        .host_rsp_valid        (host_rsp_valid[host]),
+        .host_rsp_ready        (host_rsp_ready[host]),
+        .host_rsp              (host_rsp[host]),
+        .hport_sarb_valid      (hport_sarb_valid[host]),
+        .hport_sarb_req        (hport_sarb_req[host]),
+        .hport_sarb_extent     (hport_sarb_extent[host]),
+        .hport_sarb_set        (hport_sarb_set[host]),
+        .hport_sarb_shared     (hport_sarb_shared[host]),
+        .hport_sarb_release    (hport_sarb_release[host]),
+        .sarb_hport_grant      (sarb_hport_grant[host]),
+        .slice_hport_rsp_valid (slice_rsp_valid_for_host[host]),
+        .slice_hport_rsp       (slice_rsp_payload),
+        .hport_slice_rsp_credit(hport_rsp_credit[host])
+    );
+  end
+
+  // SLICE ARBITER
+  lam_sarb #(
+      .LAM_CACHE_LINES(LAM_CACHE_LINES)
+  ) sarb (
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .hport_sarb_valid        (hport_sarb_valid),
+      .hport_sarb_req          (hport_sarb_req),
+      .hport_sarb_extent       (hport_sarb_extent),
+      .hport_sarb_set          (hport_sarb_set),
+      .hport_sarb_shared       (hport_sarb_shared),
+      .hport_sarb_release      (hport_sarb_release),
+      .sarb_hport_grant        (sarb_hport_grant),
+      .xtbl_sarb_pending_valid (xtbl_sarb_pending_valid),
+      .xtbl_sarb_pending_extent(xtbl_sarb_pending_extent),
+      .slice_sarb_set_hold     (slice_sarb_set_hold),
+      .sarb_slice_valid        (sarb_slice_valid),
+      .sarb_slice_req          (sarb_slice_req),
+      .slice_sarb_ready        (slice_sarb_ready)
+  );
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_sarb_extent
+    assign sarb_xtbl_extent[slice] = sarb_slice_req[slice].req.addr[EXTENT_LSB+:EXTENT_W];
+  end
+
+  // EXTENT TABLE
+  lam_xtbl xtbl (
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .xtbl_ready              (xtbl_ready),
+      .slice_xtbl_lookup_valid (slice_xtbl_lookup_valid),
+      .slice_xtbl_lookup_extent(slice_xtbl_lookup_extent),
+      .xtbl_slice_entry        (xtbl_slice_entry),
+      .xtbl_slice_busy         (xtbl_slice_busy),
+      .xtbl_slice_snapshot     (xtbl_slice_snapshot),
+      .slice_xtbl_drained      (slice_xtbl_drained),
+      .xtbl_sarb_pending_valid (xtbl_sarb_pending_valid),
+      .xtbl_sarb_pending_extent(xtbl_sarb_pending_extent),
+      .sarb_xtbl_valid         (sarb_slice_valid),
+      .sarb_xtbl_extent        (sarb_xtbl_extent),
+      .csr_xtbl_valid          (csr_xtbl_valid),
+      .csr_xtbl_write          (csr_xtbl_write),
+      .csr_xtbl_extent         (csr_xtbl_extent),
+      .csr_xtbl_wdata          (csr_xtbl_wdata),
+      .xtbl_csr_done           (xtbl_csr_done),
+      .xtbl_csr_rdata          (xtbl_csr_rdata)
+  );
+
+  // REGISTERS AND TRACE
+  lam_csr #(
+      .LAM_COMBINE    (LAM_COMBINE),
+      .LAM_HALF       (LAM_HALF),
+      .LAM_ECC        (LAM_ECC),
+      .LAM_CAS128     (LAM_CAS128),
+      .LAM_CACHE_LINES(LAM_CACHE_LINES)
+  ) csr (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .apb_psel              (apb_psel),
+      .apb_penable           (apb_penable),
+      .apb_pwrite            (apb_pwrite),
+      .apb_paddr             (apb_paddr),
+      .apb_pwdata            (apb_pwdata),
+      .apb_pstrb             (apb_pstrb),
+      .apb_pprot             (apb_pprot),
+      .apb_pready            (apb_pready),
+      .apb_prdata            (apb_prdata),
+      .apb_pslverr           (apb_pslverr),
+      .xtbl_csr_ready        (xtbl_ready),
+      .csr_xtbl_valid        (csr_xtbl_valid),
+      .csr_xtbl_write        (csr_xtbl_write),
+      .csr_xtbl_extent       (csr_xtbl_extent),
+      .csr_xtbl_wdata        (csr_xtbl_wdata),
+      .xtbl_csr_done         (xtbl_csr_done),
+      .xtbl_csr_rdata        (xtbl_csr_rdata),
+      .slice_csr_trace_valid (slice_csr_trace_valid),
+      .slice_csr_trace       (slice_csr_trace),
+      .slice_csr_evt         (slice_csr_evt),
+      .slice_csr_err_valid   (slice_csr_err_valid),
+      .slice_csr_err         (slice_csr_err),
+      .slice_csr_fflags_valid(slice_csr_fflags_valid),
+      .slice_csr_fflags      (slice_csr_fflags),
+      .slice_csr_contained   (slice_csr_contained),
+      .trace_valid           (trace_valid),
+      .trace                 (trace),
+      .irq                   (irq)
+  );
+
+  // SLICES
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_slice
+    lam_slice #(
+        .LAM_COMBINE    (LAM_COMBINE),
+        .LAM_HALF       (LAM_HALF),
+        .LAM_ECC        (LAM_ECC),
+        .LAM_CAS128     (LAM_CAS128),
+        .LAM_CACHE_LINES(LAM_CACHE_LINES),
+        .SLICE_ID       (slice)
+    ) slice_unit (
+        .clk                     (clk),
+        .rst_n                   (rst_sync_n),
+        .sarb_slice_valid        (sarb_slice_valid[slice]),
+        .sarb_slice_req          (sarb_slice_req[slice]),
+        .slice_sarb_ready        (slice_sarb_ready[slice]),
+        .slice_sarb_set_hold     (slice_sarb_set_hold[slice]),
+        .slice_xtbl_lookup_valid (slice_xtbl_lookup_valid[slice]),
+        .slice_xtbl_lookup_extent(slice_xtbl_lookup_extent[slice]),
+        .xtbl_slice_entry        (xtbl_slice_entry[slice]),
+        .xtbl_slice_busy         (xtbl_slice_busy[slice]),
+        .xtbl_slice_snapshot     (xtbl_slice_snapshot[slice]),
+        .slice_xtbl_drained      (slice_xtbl_drained[slice]),
+        .slice_hport_rsp_valid   (slice_hport_rsp_valid[slice]),
+        .slice_hport_rsp         (slice_hport_rsp[slice]),
+        .hport_slice_rsp_credit  (hport_slice_rsp_credit[slice]),
+        .axi_awvalid             (axi_awvalid[slice]),
+        .axi_awready             (axi_awready[slice]),
+        .axi_aw                  (axi_aw[slice]),
+        .axi_wvalid              (axi_wvalid[slice]),
+        .axi_wready              (axi_wready[slice]),
+        .axi_w                   (axi_w[slice]),
+        .axi_bvalid              (axi_bvalid[slice]),
+        .axi_bready              (axi_bready[slice]),
+        .axi_b                   (axi_b[slice]),
+        .axi_arvalid             (axi_arvalid[slice]),
+        .axi_arready             (axi_arready[slice]),
+        .axi_ar                  (axi_ar[slice]),
+        .axi_rvalid              (axi_rvalid[slice]),
+        .axi_rready              (axi_rready[slice]),
+        .axi_r                   (axi_r[slice]),
+        .slice_csr_trace_valid   (slice_csr_trace_valid[slice]),
+        .slice_csr_trace         (slice_csr_trace[slice]),
+        .slice_csr_evt           (slice_csr_evt[slice]),
+        .slice_csr_err_valid     (slice_csr_err_valid[slice]),
+        .slice_csr_err           (slice_csr_err[slice]),
+        .slice_csr_fflags_valid  (slice_csr_fflags_valid[slice]),
+        .slice_csr_fflags        (slice_csr_fflags[slice]),
+        .slice_csr_contained     (slice_csr_contained[slice])
+    );
+  end
+
+endmodule
