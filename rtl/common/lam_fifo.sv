@@ -78,8 +78,10 @@ module lam_fifo #(
   assign count = count_q;
 
   // STORAGE
+  // The slot is written on every push, also when the entry falls through and
+  // the pointer stays, so that the write enable does not wait for out_ready.
   always_ff @(posedge clk) begin
-    if (store) begin
+    if (push) begin
       storage_q[write_pointer_q] <= in_data;
     end
   end
