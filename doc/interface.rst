@@ -618,8 +618,9 @@ SLVERR or DECERR on either attempt, else ``ST_OK``. Its flags are the OR of
 the sticky flags of the lines that its walk wrote back, which are cleared.
 Lines written back by an eviction give their flags to FFLAGS, not to the
 FLUSH. Each slice's half emits a ``TR_FLUSH`` record, and the response is the
-join of the two: ``ST_MEM_ERR`` or ``ST_DECODE_ERR`` if either half has it,
-flags ORed.
+join of the two. Its status is the first of ``ST_DECODE_ERR``,
+``ST_REQUEST_ERR``, ``ST_ACCESS_ERR``, ``ST_MEM_ERR`` and ``ST_OK`` that
+either half has, and its flags and poison are the OR of both halves.
 
 FLUSH is not built in the RTL yet. The README lists it under known issues,
 and until then a FLUSH gets ``ST_REQUEST_ERR``.
