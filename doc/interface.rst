@@ -659,10 +659,11 @@ and the interleave keeps their lines disjoint.
 The manager guarantees:
 
 - At most 64 reads and 34 writes outstanding, each with its own ID.
-- Never two writes of one line in flight: an AW waits for the write response
-  of any earlier write to its line.
-- Never an AR to a line with a write in flight (AW sent or waiting), and never
-  a write to a line with a read in flight.
+- Accesses to one line reach memory in the order in which the manager
+  reserved their slots. An AW is sent only when no earlier write or read of
+  its line is outstanding, and an AR only when no earlier write of its line is
+  outstanding. So there is never an AR of a line while a write of it is
+  outstanding, and never an AW while a read or write of it is outstanding.
 - Each W beat is sent with or after its AW, and W beats follow AW order.
 
 It assumes of memory:
