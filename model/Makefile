@@ -1,0 +1,80 @@
+BUILD_DIR ?= /tmp/lam_model
+RUMUR ?= rumur
+CC ?= cc
+THREADS ?= 2
+TIMEOUT ?= 300
+
+MODELS := lam_message lam_pipeline
+MESSAGE_VARIANTS := 1 2 3 4 5 6 7 8 9 10 11
+PIPELINE_VARIANTS := 1 2 3 4 5
+VARIANTS := $(MESSAGE_VARIANTS:%=lam_message-v%) $(PIPELINE_VARIANTS:%=lam_pipeline-v%)
+
+# Expected counterexample of each variant
+expect.lam_message-v1 := deadlock
+expect.lam_message-v2 := FLUSH completed before
+expect.lam_message-v3 := FLUSH completed before
+expect.lam_message-v4 := deadlock
+expect.lam_message-v5 := value differs
+expect.lam_message-v6 := poisoned line returned as good data
+expect.lam_message-v7 := W beat taken from another slot
+expect.lam_message-v8 := deadlock
+expect.lam_message-v9 := found no write slot
+expect.lam_message-v10 := poisoned line returned as good data
+expect.lam_message-v11 := poisoned line returned as good data
+expect.lam_pipeline-v1 := writeback data differs
+expect.lam_pipeline-v2 := result that is not ready
+expect.lam_pipeline-v3 := deadlock
+expect.lam_pipeline-v4 := deadlock
+expect.lam_pipeline-v5 := at most one owner
+
+# The pipeline model has a clock rule that is always enabled, so a deadlock
+# shows as a state that every clock edge leaves unchanged.
+deadlock = $(if $(findstring pipeline,$1),stuttering,stuck)
+
+.PHONY: all variants clean $(MODELS) $(VARIANTS)
+.SECONDARY:
+
+all: $(MODELS)
+
+$(BUILD_DIR):
+	mkdir -p $@
+
+$(BUILD_DIR)/%.m: %.m | $(BUILD_DIR)
+	cp $< $@
+
+$(BUILD_DIR)/lam_message-v%.m: lam_message.m | $(BUILD_DIR)
+	sed 's/^  VARIANT: 0;/  VARIANT: $*;/' $< > $@
+
+$(BUILD_DIR)/lam_pipeline-v%.m: lam_pipeline.m | $(BUILD_DIR)
+	sed 's/^  VARIANT: 0;/  VARIANT: $*;/' $< > $@
+
+$(BUILD_DIR)/%.c: $(BUILD_DIR)/%.m
+	$(RUMUR) --quiet --threads $(THREADS) --deadlock-detection $(call deadlock,$*) $< -o $@
+
+$(BUILD_DIR)/%.bin: $(BUILD_DIR)/%.c
+	$(CC) -O2 -mcx16 -o $@ $< -lpthread
+
+$(MODELS): %: $(BUILD_DIR)/%.bin
+	@start=$$(date +%s); \
+	timeout $(TIMEOUT) $< > $(BUILD_DIR)/$*.log 2>&1; status=$$?; \
+	end=$$(date +%s); \
+	grep -h "states, .* rules fired" $(BUILD_DIR)/$*.log; \
+	if [ $$status -ne 0 ] || ! grep -q "No error found" $(BUILD_DIR)/$*.log \
+	   || ! grep -q "rules fired" $(BUILD_DIR)/$*.log; then \
+	  grep -h -A2 "error trace for" $(BUILD_DIR)/$*.log; \
+	  echo "$*: FAILED (exit $$status, see $(BUILD_DIR)/$*.log)"; exit 1; \
+	fi; \
+	echo "$*: passed in $$((end - start)) s"
+
+$(VARIANTS): %: $(BUILD_DIR)/%.bin
+	@timeout $(TIMEOUT) $< > $(BUILD_DIR)/$*.log 2>&1; status=$$?; \
+	if [ $$status -eq 124 ] || ! grep -q "error(s) found" $(BUILD_DIR)/$*.log \
+	   || ! grep -A2 "error trace for" $(BUILD_DIR)/$*.log | grep -q "$(expect.$*)"; then \
+	  echo "$*: FAILED, expected a counterexample with '$(expect.$*)'"; exit 1; \
+	fi; \
+	echo "$*: counterexample found ($(expect.$*))"
+
+variants: $(VARIANTS)
+
+clean:
+	rm -rf $(BUILD_DIR)
