@@ -29,7 +29,6 @@ package lam_pkg;
   localparam int unsigned RBUF_IDX_W = $clog2(RBUF_ENTRIES);
   localparam int unsigned HOST_RESERVE = 8;
   localparam int unsigned HOST_CAP = 96;
-  localparam int unsigned CREDIT_W = $clog2(RBUF_ENTRIES + 1);
 
   localparam int unsigned LOCK_SETS = 16;
   localparam int unsigned LOCK_WAYS = 8;

@@ -2,3 +2,7 @@
 
 // Every build has its own options file, and each declares lam_cfg_pkg.
 lint_off -rule DECLFILENAME -file "*/cfg/lam_cfg_*.sv"
+
+// The AXI response codes are shared with the testbench's memory model; the
+// manager itself tests only the error bit of a response.
+lint_off -rule UNUSEDPARAM -file "*/lam_pkg.sv" -match "*AXI_RESP_*"
