@@ -614,7 +614,11 @@ The FLUSH completes once these all hold, in both slices:
   flight when the walk ended, has its write response.
 
 The response has ``ST_MEM_ERR`` if any write that the FLUSH waited for got
-SLVERR or DECERR on either attempt, else ``ST_OK``. Its flags are the OR of
+SLVERR or DECERR on either attempt, else ``ST_OK``. When a FLUSH writeback
+fails and its line is still cached, the cached copy becomes dirty again,
+without poison, because it is the only good copy. It is written back again by
+its eviction or by a later FLUSH. Memory meanwhile holds the line poisoned by
+the reissue. Its flags are the OR of
 the sticky flags of the lines that its walk wrote back, which are cleared.
 Lines written back by an eviction give their flags to FFLAGS, not to the
 FLUSH. Each slice's half emits a ``TR_FLUSH`` record, and the response is the

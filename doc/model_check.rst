@@ -289,14 +289,17 @@ given.
        frees, and later requests to the line wait for it. A later READ of every
        line returns poison.
    * - M10
-     - WRITE miss to L. Its write response and the reissue both get SLVERR. Then
-       host 1 sends READ to L.
-     - The WRITE completes with a memory error. The READ, and any later read from
-       memory, returns poison.
+     - A writeback of L gets SLVERR, and so does its reissue. Then host 1
+       sends READ to L. (The model shows it with a reissued request write.
+       In the design only writebacks are reissued.)
+     - The READ, and any later read from memory by the slice, returns poison.
    * - M11
      - WRITE miss to L gets SLVERR once. Then host 1 sends READ to L.
-     - The WRITE completes with a memory error after the reissue. The READ
-       returns poison.
+     - Under the interface specification the WRITE completes with a memory
+       error at its first response and memory keeps the old data, which the
+       READ returns without poison. The model's expectation (poison after a
+       reissue) applies only to a memory with unknown contents after a failed
+       write.
    * - P1
      - Host 0 FETCH_FADD.F64 to L (miss). Host 1 READ to L. Host 0 FETCH_ADD to
        M is timed so that L's eviction writeback issues 6 cycles after the last
