@@ -186,8 +186,10 @@ module lam_mreq_chk
   // RESET
   // Sampling the asynchronous reset on the clock is intended here.
   /* verilator lint_off SYNCASYNCNET */
+  // Checked from the second edge in reset: a reset that is low from power-up
+  // has no falling edge in simulation, so the flops take it at the first edge.
   outputs_low_in_reset_a :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |->
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n [*2] |->
       !axi_arvalid && !axi_awvalid && !axi_wvalid && !axi_rready && !axi_bready
       && !mreq_lcache_ret_valid && !mreq_lcache_wr_done_valid
       && !mreq_csr_rd_err_valid && !mreq_csr_wr_err_valid);

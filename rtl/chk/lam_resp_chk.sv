@@ -84,8 +84,10 @@ module lam_resp_chk
 
   // Sampling the asynchronous reset on the clock is intended here.
   /* verilator lint_off SYNCASYNCNET */
+  // Checked from the second edge in reset: a reset that is low from power-up
+  // has no falling edge in simulation, so the flops take it at the first edge.
   valid_low_in_reset_a :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |->
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n [*2] |->
       !slice_hport_rsp_valid && !resp_rbuf_free_valid);
   /* verilator lint_on SYNCASYNCNET */
 
