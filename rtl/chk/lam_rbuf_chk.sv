@@ -1,0 +1,121 @@
+// Assertions for lam_rbuf, bound into every instance.
+module lam_rbuf_chk
+  import lam_pkg::*;
+(
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              rbuf_intake_avail,
+    input logic [            RBUF_IDX_W-1:0]                 rbuf_intake_idx,
+    input logic                                              intake_rbuf_alloc,
+    input logic                                              pipe_rbuf_wr_valid,
+    input logic [            RBUF_IDX_W-1:0]                 pipe_rbuf_wr_idx,
+    input logic                                              pipe_rbuf_rd_valid,
+    input logic [            RBUF_IDX_W-1:0]                 pipe_rbuf_rd_idx,
+    input logic                                              issue_rbuf_hold_valid,
+    input logic [            RBUF_IDX_W-1:0]                 issue_rbuf_hold_idx,
+    input logic                                              pipe_rbuf_release_valid,
+    input logic [            RBUF_IDX_W-1:0]                 pipe_rbuf_release_idx,
+    input logic                                              resp_rbuf_free_valid,
+    input logic [            RBUF_IDX_W-1:0]                 resp_rbuf_free_idx,
+    input logic [                       1:0]                 free_push,
+    input logic [                       1:0][RBUF_IDX_W-1:0] free_idx,
+    input logic [          RBUF_ENTRIES-1:0]                 hold_q,
+    input logic [$clog2(RBUF_ENTRIES+2)-1:0]                 free_count
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ALLOCATION SHADOW
+  logic [RBUF_ENTRIES-1:0] allocated_q;
+  int unsigned allocated_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated_q <= '0;
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        if (free_push[port]) begin
+          allocated_q[free_idx[port]] <= 1'b0;
+        end
+      end
+      if (intake_rbuf_alloc) begin
+        allocated_q[rbuf_intake_idx] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    allocated_count = 0;
+    for (int entry = 0; entry < RBUF_ENTRIES; entry++) begin
+      allocated_count += int'(allocated_q[entry]);
+    end
+  end
+
+  // FREE LIST
+  alloc_when_free_a :
+  assert property (intake_rbuf_alloc |-> rbuf_intake_avail && !allocated_q[rbuf_intake_idx]);
+
+  no_double_free_a :
+  assert property (free_push[0] |-> allocated_q[free_idx[0]]);
+
+  no_double_free_second_a :
+  assert property (free_push[1] |-> allocated_q[free_idx[1]]);
+
+  two_frees_apart_a :
+  assert property (free_push == 2'b11 |-> free_idx[0] != free_idx[1]);
+
+  // Every entry is either allocated or on the free list.
+  no_loss_a :
+  assert property (int'(free_count) + int'(allocated_count) == RBUF_ENTRIES);
+
+  // REQUEST RAM
+  one_ram_writer_a :
+  assert property (!(intake_rbuf_alloc && pipe_rbuf_wr_valid));
+
+  read_allocated_a :
+  assert property (pipe_rbuf_rd_valid |-> allocated_q[pipe_rbuf_rd_idx]);
+
+  rewrite_allocated_a :
+  assert property (pipe_rbuf_wr_valid |-> allocated_q[pipe_rbuf_wr_idx]);
+
+  // POISON REWRITE HOLD
+  hold_allocated_a :
+  assert property (issue_rbuf_hold_valid |->
+      allocated_q[issue_rbuf_hold_idx] && !hold_q[issue_rbuf_hold_idx]);
+
+  release_held_a :
+  assert property (pipe_rbuf_release_valid |-> hold_q[pipe_rbuf_release_idx]);
+
+  delivered_allocated_a :
+  assert property (resp_rbuf_free_valid |-> allocated_q[resp_rbuf_free_idx]);
+
+  // KNOWN CONTROL
+  control_known_a :
+  assert property (!$isunknown({rbuf_intake_avail, free_push, free_count}));
+
+endmodule
+
+bind lam_rbuf lam_rbuf_chk rbuf_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .rbuf_intake_avail      (rbuf_intake_avail),
+    .rbuf_intake_idx        (rbuf_intake_idx),
+    .intake_rbuf_alloc      (intake_rbuf_alloc),
+    .pipe_rbuf_wr_valid     (pipe_rbuf_wr_valid),
+    .pipe_rbuf_wr_idx       (pipe_rbuf_wr_idx),
+    .pipe_rbuf_rd_valid     (pipe_rbuf_rd_valid),
+    .pipe_rbuf_rd_idx       (pipe_rbuf_rd_idx),
+    .issue_rbuf_hold_valid  (issue_rbuf_hold_valid),
+    .issue_rbuf_hold_idx    (issue_rbuf_hold_idx),
+    .pipe_rbuf_release_valid(pipe_rbuf_release_valid),
+    .pipe_rbuf_release_idx  (pipe_rbuf_release_idx),
+    .resp_rbuf_free_valid   (resp_rbuf_free_valid),
+    .resp_rbuf_free_idx     (resp_rbuf_free_idx),
+    .free_push              (free_push),
+    .free_idx               (free_idx),
+    .hold_q                 (hold_q),
+    .free_count             (unused_free_count)
+);

@@ -1,0 +1,223 @@
+// Types shared by the intake, lock, request-buffer and cache units of a slice.
+package lam_lcache_pkg;
+
+  import lam_pkg::*;
+
+  // SIZES
+  localparam int unsigned CACHE_IDX_W = 8;  // entry index field, sized for 256 lines
+  localparam int unsigned LOCK_SET_W = $clog2(LOCK_SETS);
+  localparam int unsigned LOCK_WAY_W = $clog2(LOCK_WAYS);
+  localparam int unsigned CACHE_WAY_W = $clog2(CACHE_WAYS);
+  localparam int unsigned STAMP_W = 8;  // miss wait stamps, twice the hold threshold
+
+  // REQUEST KIND
+  // Decoded once at intake and carried with every reference to the request.
+  typedef enum logic [1:0] {
+    CL_READ   = 2'd0,
+    CL_WRITE  = 2'd1,
+    CL_FETCH  = 2'd2,
+    CL_POSTED = 2'd3
+  } lam_class_e;
+
+  typedef enum logic [1:0] {
+    ACC_NONE = 2'd0,
+    ACC_F32  = 2'd1,
+    ACC_BF16 = 2'd2,
+    ACC_F16  = 2'd3
+  } lam_acc_fmt_e;
+
+  typedef struct packed {
+    lam_class_e   cls;
+    logic         four_stage;  // result only at the end of D6
+    lam_acc_fmt_e acc;         // posted FP add that accumulates wide
+    logic         poison;      // WRITE with poisoned data
+    logic         full;        // WRITE with every byte set
+  } lam_kind_t;
+
+  // An owner ready to proceed, routed to the ready FIFO or the miss queue.
+  typedef struct packed {
+    logic [LOCK_IDX_W-1:0]  lock;
+    logic [RBUF_IDX_W-1:0]  rbuf;
+    lam_kind_t              kind;
+    logic                   cached;
+    logic [CACHE_IDX_W-1:0] entry;
+  } lam_owner_t;
+
+  // Ready FIFO entry: an owner, or a poison rewrite still to be issued.
+  typedef struct packed {
+    logic       poison_wb;
+    lam_owner_t owner;
+  } lam_ready_t;
+
+  // Error slot waiting for the data pipeline
+  typedef struct packed {
+    logic [RBUF_IDX_W-1:0] rbuf;
+    lam_status_e           status;
+  } lam_err_slot_t;
+
+  // Waiter link kept per request-buffer entry and per lock entry
+  typedef struct packed {
+    logic [RBUF_IDX_W-1:0] rbuf;
+    lam_kind_t             kind;
+  } lam_link_t;
+
+  // CACHE ENTRY STATE
+  typedef enum logic [2:0] {
+    CS_INVALID  = 3'd0,
+    CS_FILLING  = 3'd1,
+    CS_CLEAN    = 3'd2,
+    CS_DIRTY    = 3'd3,
+    CS_ACCUM    = 3'd4,
+    CS_FOLDING  = 3'd5,
+    CS_EVICTING = 3'd6
+  } lam_cstate_e;
+
+  typedef struct packed {
+    lam_cstate_e  state;
+    lam_acc_fmt_e fmt;
+    logic         poison;
+  } lam_tag_info_t;
+
+  // State change made at D0
+  typedef struct packed {
+    logic [CACHE_IDX_W-1:0] entry;
+    lam_cstate_e            state;
+    lam_acc_fmt_e           fmt;
+    logic                   poison;
+    logic                   retag;   // eviction slot: the entry now holds line
+    logic [LINE_ADDR_W-1:0] line;
+  } lam_tag_update_t;
+
+  // Flag update made at D7
+  typedef struct packed {
+    logic [CACHE_IDX_W-1:0] entry;
+    logic                   clear;      // read or replace the sticky flags
+    lam_fflags_t            set;        // ORed in after the clear
+    logic                   fold_done;  // a fold has written the line
+  } lam_tag_flags_t;
+
+  // MEMORY CONTEXTS
+  typedef enum logic {
+    RD_READ = 1'b0,
+    RD_FILL = 1'b1
+  } lam_rd_kind_e;
+
+  typedef struct packed {
+    lam_rd_kind_e           kind;
+    logic [LOCK_IDX_W-1:0]  lock;
+    logic [RBUF_IDX_W-1:0]  rbuf;
+    logic [CACHE_IDX_W-1:0] entry;
+    lam_kind_t              req_kind;
+  } lam_rd_ctx_t;
+
+  typedef enum logic [1:0] {
+    WR_REQUEST  = 2'd0,
+    WR_POISON   = 2'd1,
+    WR_EVICTION = 2'd2
+  } lam_wr_kind_e;
+
+  typedef struct packed {
+    lam_wr_kind_e          kind;
+    logic [LOCK_IDX_W-1:0] lock;
+    logic [RBUF_IDX_W-1:0] rbuf;
+    logic [WR_SLOT_W-1:0]  slot;
+  } lam_wr_ctx_t;
+
+  // EVICTION AND REFILL
+  typedef struct packed {
+    logic [CACHE_IDX_W-1:0] entry;
+    logic [LINE_ADDR_W-1:0] victim_line;
+    logic                   fold;         // victim was accumulating
+    lam_acc_fmt_e           fmt;
+    logic [LINE_ADDR_W-1:0] fill_line;
+    logic [LOCK_IDX_W-1:0]  fill_lock;
+    logic [RBUF_IDX_W-1:0]  fill_rbuf;
+    lam_kind_t              fill_kind;
+  } lam_evict_t;
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line;
+    lam_rd_ctx_t            ctx;
+  } lam_fill_ar_t;
+
+  // MISS QUEUE ENTRY
+  typedef struct packed {
+    logic [LOCK_IDX_W-1:0] lock;
+    logic [RBUF_IDX_W-1:0] rbuf;
+    lam_kind_t             kind;
+    logic                  waiting;  // has failed to find a way
+    logic                  held;     // holds its cache set
+    logic [STAMP_W-1:0]    stamp;    // cycle of the first failure
+  } lam_miss_t;
+
+  // DATA PIPELINE SLOT
+  typedef enum logic [3:0] {
+    SLOT_ERROR      = 4'd0,
+    SLOT_OP         = 4'd1,
+    SLOT_FOLD       = 4'd2,
+    SLOT_WRITE_MISS = 4'd3,
+    SLOT_POISON_WB  = 4'd4,
+    SLOT_READ_RET   = 4'd5,
+    SLOT_FILL       = 4'd6,
+    SLOT_EVICT      = 4'd7
+  } lam_slot_e;
+
+  typedef struct packed {
+    lam_slot_e              kind;
+    logic [RBUF_IDX_W-1:0]  rbuf;
+    logic [CACHE_IDX_W-1:0] entry;
+    logic                   reads_entry;   // operand from the cache entry
+    logic                   writes_entry;  // result written to the entry at D7
+    logic                   four_stage;
+    lam_kind_t              req_kind;
+    lam_acc_fmt_e           fmt;           // accumulator format of the entry
+    logic                   acc;           // entry accumulates in the request's format
+    logic                   fold;
+    logic                   poison;        // entry or memory poison seen by the slot
+    logic                   no_update;     // poisoned: the line is left as it is
+    logic                   mem_err;       // read return with SLVERR or DECERR
+    logic [WR_SLOT_W-1:0]   wr_slot;
+    lam_status_e            status;        // intake status of an error slot
+    logic [LINE_ADDR_W-1:0] line;          // eviction slots, which have no request
+  } lam_slot_t;
+
+  // REQUEST PAYLOAD
+  // Everything of a request that is first needed at D2, in the request RAM.
+  typedef struct packed {
+    logic [HOST_W-1:0]        host;
+    logic [TAG_W-1:0]         tag;
+    lam_op_e                  op;
+    lam_etype_e               etype;
+    logic [LINE_OFFSET_W-1:0] offset;
+    logic                     poison;
+    logic [SEQ_W-1:0]         seq;
+    logic [LINE_ADDR_W-1:0]   line;
+    logic [MASK_W-1:0]        mask;
+    logic [DATA_W-1:0]        data;
+  } lam_payload_t;
+
+  // HELPERS
+  // Owners of cached lines and WRITE misses issue from the ready FIFO. Every
+  // other owner goes to memory first.
+  function automatic logic to_ready(logic cached, lam_class_e cls);
+    return cached || (cls == CL_WRITE);
+  endfunction
+
+  function automatic lam_etype_e acc_etype(lam_acc_fmt_e fmt);
+    unique case (fmt)
+      ACC_BF16: return ET_BF16;
+      ACC_F16:  return ET_F16;
+      default:  return ET_F32;
+    endcase
+  endfunction
+
+  function automatic logic [LOCK_SET_W-1:0] lock_set_of(logic [LINE_ADDR_W-1:0] line);
+    logic [LOCK_SET_W-1:0] fold;
+    fold = '0;
+    for (int unsigned bit_index = 1; bit_index < LINE_ADDR_W; bit_index++) begin
+      fold[(bit_index-1)%LOCK_SET_W] ^= line[bit_index];
+    end
+    return fold;
+  endfunction
+
+endpackage
