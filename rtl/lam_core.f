@@ -18,7 +18,22 @@ alu/lam_alu_fp_lane.sv
 alu/lam_alu_fp.sv
 alu/lam_alu.sv
 // slice: memory manager and responses (memory/response designer)
+slice/lam_mreq_arb.sv
+slice/lam_mreq_rd.sv
+slice/lam_mreq_wr.sv
+slice/lam_mreq.sv
+slice/lam_resp.sv
 // slice: core (slice designer)
+slice/lam_lcache_pkg.sv
+slice/lam_lock_mfifo.sv
+slice/lam_rbuf.sv
+slice/lam_lock.sv
+slice/lam_intake.sv
+slice/lam_lcache_tag.sv
+slice/lam_lcache_miss.sv
+slice/lam_lcache_issue.sv
+slice/lam_lcache_pipe.sv
+slice/lam_slice.sv
 // front end and top (front designer)
 front/lam_hport.sv
 front/lam_sarb.sv

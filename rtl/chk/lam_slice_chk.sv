@@ -1,0 +1,155 @@
+// Assertions for lam_slice: handshakes between its units and data-pipeline spacing.
+module lam_slice_chk
+  import lam_pkg::*;
+  import lam_lcache_pkg::*;
+(
+    // Whole records come in, and only some of their fields are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             sarb_slice_valid,
+    input lam_slice_req_t                                   sarb_slice_req,
+    input logic                                             slice_sarb_ready,
+    input logic                                             slice_xtbl_lookup_valid,
+    input logic                                             xtbl_slice_busy,
+    input logic                                             lcache_mreq_rd_valid,
+    input logic                                             mreq_lcache_rd_ready,
+    input logic                                             lcache_mreq_wr_alloc_valid,
+    input lam_mwr_alloc_t                                   lcache_mreq_wr_alloc,
+    input logic                                             mreq_lcache_wr_can_req,
+    input logic                                             mreq_lcache_wr_can_wb,
+    input logic           [ WR_SLOT_W-1:0]                  mreq_lcache_wr_slot,
+    input logic                                             lcache_mreq_wr_data_valid,
+    input lam_mwr_data_t                                    lcache_mreq_wr_data,
+    input logic                                             issue_pipe_valid,
+    input lam_slot_t                                        issue_pipe_slot,
+    input logic           [           2:0]                  pipe_issue_fp_valid,
+    input logic           [           2:0][CACHE_IDX_W-1:0] pipe_issue_fp_entry,
+    input logic                                             pipe_alu_valid_d3,
+    input logic                                             alu_pipe_valid_d6,
+    input logic                                             pipe_resp_valid,
+    input logic           [RBUF_IDX_W-1:0]                  pipe_resp_idx,
+    input logic                                             wdone_resp_valid,
+    input logic           [RBUF_IDX_W-1:0]                  wdone_resp_idx,
+    input logic                                             slice_csr_trace_valid,
+    input lam_trace_t                                       slice_csr_trace,
+    input logic                                             intake_issue_err_valid,
+    input logic                                             err_fifo_in_ready,
+    input logic                                             issue_miss_fill_valid,
+    input logic                                             fill_fifo_in_ready
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // INTAKE
+  sarb_stable_a :
+  assert property (sarb_slice_valid && !slice_sarb_ready |=> sarb_slice_valid && $stable(
+      sarb_slice_req
+  ));
+
+  no_lookup_while_busy_a :
+  assert property (slice_xtbl_lookup_valid |-> !xtbl_slice_busy);
+
+  lookup_per_request_a :
+  assert property (slice_xtbl_lookup_valid == (sarb_slice_valid && slice_sarb_ready));
+
+  // MEMORY MANAGER
+  read_with_slot_a :
+  assert property (lcache_mreq_rd_valid |-> mreq_lcache_rd_ready);
+
+  write_slot_class_a :
+  assert property (lcache_mreq_wr_alloc_valid |->
+      (lcache_mreq_wr_alloc.writeback ? mreq_lcache_wr_can_wb : mreq_lcache_wr_can_req));
+
+  write_data_at_d7_a :
+  assert property (lcache_mreq_wr_alloc_valid |->
+      ##7 (lcache_mreq_wr_data_valid && (lcache_mreq_wr_data.slot == $past(
+      mreq_lcache_wr_slot, 7
+  ))));
+
+  write_data_has_alloc_a :
+  assert property (lcache_mreq_wr_data_valid |-> $past(lcache_mreq_wr_alloc_valid, 7));
+
+  // SPACING
+  // A slot that reads an entry never issues within four cycles of a
+  // four-stage producer of that entry.
+  for (genvar stage = 0; stage < 3; stage++) begin : gen_spacing
+    spacing_a :
+    assert property (issue_pipe_valid && issue_pipe_slot.reads_entry && pipe_issue_fp_valid[stage]
+        |-> pipe_issue_fp_entry[stage] != issue_pipe_slot.entry);
+  end
+
+  alu_stages_a :
+  assert property (alu_pipe_valid_d6 == $past(pipe_alu_valid_d3, 3));
+
+  // QUEUES WITH A SINGLE PUSH
+  err_slot_room_a :
+  assert property (intake_issue_err_valid |-> err_fifo_in_ready);
+
+  fill_room_a :
+  assert property (issue_miss_fill_valid |-> fill_fifo_in_ready);
+
+  // COMPLETIONS
+  two_completions_apart_a :
+  assert property (pipe_resp_valid && wdone_resp_valid |-> pipe_resp_idx != wdone_resp_idx);
+
+  trace_kind_known_a :
+  assert property (slice_csr_trace_valid |-> !$isunknown(
+      slice_csr_trace.kind
+  ) && (slice_csr_trace.kind inside {TR_OP, TR_FOLD, TR_WRITEBACK, TR_FLUSH, TR_POISON_WB}));
+
+  // KNOWN CONTROL
+  control_known_a :
+  assert property (!$isunknown(
+      {
+        slice_sarb_ready,
+        lcache_mreq_rd_valid,
+        lcache_mreq_wr_alloc_valid,
+        lcache_mreq_wr_data_valid,
+        issue_pipe_valid,
+        pipe_resp_valid,
+        wdone_resp_valid,
+        slice_csr_trace_valid
+      }
+  ));
+
+endmodule
+
+bind lam_slice lam_slice_chk slice_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .sarb_slice_valid          (sarb_slice_valid),
+    .sarb_slice_req            (sarb_slice_req),
+    .slice_sarb_ready          (slice_sarb_ready),
+    .slice_xtbl_lookup_valid   (slice_xtbl_lookup_valid),
+    .xtbl_slice_busy           (xtbl_slice_busy),
+    .lcache_mreq_rd_valid      (lcache_mreq_rd_valid),
+    .mreq_lcache_rd_ready      (mreq_lcache_rd_ready),
+    .lcache_mreq_wr_alloc_valid(lcache_mreq_wr_alloc_valid),
+    .lcache_mreq_wr_alloc      (lcache_mreq_wr_alloc),
+    .mreq_lcache_wr_can_req    (mreq_lcache_wr_can_req),
+    .mreq_lcache_wr_can_wb     (mreq_lcache_wr_can_wb),
+    .mreq_lcache_wr_slot       (mreq_lcache_wr_slot),
+    .lcache_mreq_wr_data_valid (lcache_mreq_wr_data_valid),
+    .lcache_mreq_wr_data       (lcache_mreq_wr_data),
+    .issue_pipe_valid          (issue_pipe_valid),
+    .issue_pipe_slot           (issue_pipe_slot),
+    .pipe_issue_fp_valid       (pipe_issue_fp_valid),
+    .pipe_issue_fp_entry       (pipe_issue_fp_entry),
+    .pipe_alu_valid_d3         (pipe_alu_valid_d3),
+    .alu_pipe_valid_d6         (alu_pipe_valid_d6),
+    .pipe_resp_valid           (pipe_resp_valid),
+    .pipe_resp_idx             (pipe_resp_idx),
+    .wdone_resp_valid          (wdone_resp_valid),
+    .wdone_resp_idx            (wdone_resp_idx),
+    .slice_csr_trace_valid     (slice_csr_trace_valid),
+    .slice_csr_trace           (slice_csr_trace),
+    .intake_issue_err_valid    (intake_issue_err_valid),
+    .err_fifo_in_ready         (u_issue.err_fifo.in_ready),
+    .issue_miss_fill_valid     (issue_miss_fill_valid),
+    .fill_fifo_in_ready        (u_miss.fill_queue.in_ready)
+);

@@ -1,0 +1,690 @@
+// One slice of the engine: intake, request buffer, lock table, atomic cache, ALU and memory manager.
+module lam_slice
+  import lam_pkg::*;
+  import lam_lcache_pkg::*;
+#(
+    parameter bit LAM_COMBINE = 1'b1,
+    parameter bit LAM_HALF = 1'b1,
+    // SECDED on the cache RAM is not built, so this option changes nothing
+    // in the slice yet.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit LAM_ECC = 1'b1,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter bit LAM_CAS128 = 1'b1,
+    parameter int unsigned LAM_CACHE_LINES = 256,
+    parameter int unsigned SLICE_ID = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // slice arbiter
+    input  logic                  sarb_slice_valid,
+    input  lam_slice_req_t        sarb_slice_req,
+    output logic                  slice_sarb_ready,
+    output logic           [31:0] slice_sarb_set_hold,
+
+    // extent table
+    output logic                       slice_xtbl_lookup_valid,
+    output logic        [EXTENT_W-1:0] slice_xtbl_lookup_extent,
+    input  lam_extent_t                xtbl_slice_entry,
+    input  logic                       xtbl_slice_busy,
+    input  logic                       xtbl_slice_snapshot,
+    output logic                       slice_xtbl_drained,
+
+    // responses
+    output logic                           slice_hport_rsp_valid,
+    output lam_slice_rsp_t                 slice_hport_rsp,
+    input  logic           [NUM_HOSTS-1:0] hport_slice_rsp_credit,
+
+    // AXI4 manager
+    output logic        axi_awvalid,
+    input  logic        axi_awready,
+    output lam_axi_ax_t axi_aw,
+    output logic        axi_wvalid,
+    input  logic        axi_wready,
+    output lam_axi_w_t  axi_w,
+    input  logic        axi_bvalid,
+    output logic        axi_bready,
+    input  lam_axi_b_t  axi_b,
+    output logic        axi_arvalid,
+    input  logic        axi_arready,
+    output lam_axi_ax_t axi_ar,
+    input  logic        axi_rvalid,
+    output logic        axi_rready,
+    input  lam_axi_r_t  axi_r,
+
+    // registers and trace
+    output logic                 slice_csr_trace_valid,
+    output lam_trace_t           slice_csr_trace,
+    output lam_slice_evt_t       slice_csr_evt,
+    output logic           [3:0] slice_csr_err_valid,
+    output lam_err_rec_t   [3:0] slice_csr_err,
+    output logic                 slice_csr_fflags_valid,
+    output lam_fflags_t          slice_csr_fflags,
+    output logic                 slice_csr_contained
+);
+
+  // REQUEST BUFFER
+  logic                                               rbuf_intake_avail;
+  logic            [ RBUF_IDX_W-1:0]                  rbuf_intake_idx;
+  logic                                               intake_rbuf_alloc;
+  lam_payload_t                                       intake_rbuf_payload;
+  logic                                               pipe_rbuf_rd_valid;
+  logic            [ RBUF_IDX_W-1:0]                  pipe_rbuf_rd_idx;
+  lam_payload_t                                       rbuf_pipe_rd_payload;
+  logic                                               pipe_rbuf_wr_valid;
+  logic            [ RBUF_IDX_W-1:0]                  pipe_rbuf_wr_idx;
+  lam_payload_t                                       pipe_rbuf_wr_payload;
+  logic            [ RBUF_IDX_W-1:0]                  issue_rbuf_host_idx;
+  logic            [     HOST_W-1:0]                  rbuf_issue_host;
+  logic            [ RBUF_IDX_W-1:0]                  miss_rbuf_host_idx;
+  logic            [     HOST_W-1:0]                  rbuf_miss_host;
+  logic                                               lock_rbuf_link_valid;
+  logic            [ RBUF_IDX_W-1:0]                  lock_rbuf_link_idx;
+  lam_link_t                                          lock_rbuf_link;
+  logic            [            1:0][ RBUF_IDX_W-1:0] lock_rbuf_next_idx;
+  lam_link_t       [            1:0]                  rbuf_lock_next;
+  logic                                               issue_rbuf_hold_valid;
+  logic            [ RBUF_IDX_W-1:0]                  issue_rbuf_hold_idx;
+  logic                                               pipe_rbuf_release_valid;
+  logic            [ RBUF_IDX_W-1:0]                  pipe_rbuf_release_idx;
+  logic                                               resp_rbuf_free_valid;
+  logic            [ RBUF_IDX_W-1:0]                  resp_rbuf_free_idx;
+  logic                                               pipe_rbuf_done_valid;
+  logic            [ RBUF_IDX_W-1:0]                  pipe_rbuf_done_idx;
+
+  // INTAKE
+  logic                                               intake_lock_valid;
+  logic            [LINE_ADDR_W-1:0]                  intake_lock_line;
+  logic            [ LOCK_SET_W-1:0]                  intake_lock_set;
+  logic            [ RBUF_IDX_W-1:0]                  intake_lock_rbuf;
+  lam_kind_t                                          intake_lock_kind;
+  logic                                               lock_intake_stall;
+  logic                                               lock_intake_owner;
+  logic            [ LOCK_IDX_W-1:0]                  lock_intake_lock;
+  logic                                               intake_tag_valid;
+  logic            [LINE_ADDR_W-1:0]                  intake_tag_line;
+  logic                                               tag_intake_hit;
+  logic            [CACHE_IDX_W-1:0]                  tag_intake_entry;
+  lam_cstate_e                                        tag_intake_state;
+  logic                                               intake_tag_pin_valid;
+  logic            [CACHE_IDX_W-1:0]                  intake_tag_pin_entry;
+  logic                                               intake_lock_hint_valid;
+  logic            [ LOCK_IDX_W-1:0]                  intake_lock_hint_lock;
+  logic            [CACHE_IDX_W-1:0]                  intake_lock_hint_entry;
+  logic                                               intake_issue_ready_valid;
+  lam_ready_t                                         intake_issue_ready;
+  logic                                               intake_miss_valid;
+  lam_owner_t                                         intake_miss_owner;
+  logic                                               intake_issue_err_valid;
+  lam_err_slot_t                                      intake_issue_err;
+  logic                                               issue_intake_err_space;
+  logic                                               pipe_intake_rewrite_next;
+  logic                                               intake_evt_request;
+  logic                                               intake_evt_decode_err;
+  logic                                               intake_evt_access_err;
+  logic                                               intake_evt_request_err;
+  logic                                               intake_evt_lock_full;
+  logic                                               intake_err_valid;
+  lam_err_rec_t                                       intake_err;
+
+  // LOCK TABLE
+  logic            [ LOCK_IDX_W-1:0]                  issue_lock_line_lock;
+  logic            [LINE_ADDR_W-1:0]                  lock_issue_line;
+  logic            [ LOCK_IDX_W-1:0]                  miss_lock_line_lock;
+  logic            [LINE_ADDR_W-1:0]                  lock_miss_line;
+  logic                                               issue_lock_final_valid;
+  logic            [ LOCK_IDX_W-1:0]                  issue_lock_final_lock;
+  logic                                               issue_lock_final_fill;
+  logic            [CACHE_IDX_W-1:0]                  issue_lock_final_entry;
+  logic                                               lock_issue_route_valid;
+  lam_owner_t                                         lock_issue_route;
+  logic                                               pipe_lock_final_valid;
+  logic            [ LOCK_IDX_W-1:0]                  pipe_lock_final_lock;
+  logic                                               lock_release_route_valid;
+  lam_owner_t                                         lock_release_route;
+  logic                                               lock_tag_unpin_valid;
+  logic            [CACHE_IDX_W-1:0]                  lock_tag_unpin_entry;
+
+  // TAGS
+  logic            [LINE_ADDR_W-1:0]                  miss_tag_line;
+  logic                                               tag_miss_found;
+  logic                                               tag_miss_victim_valid;
+  logic            [CACHE_IDX_W-1:0]                  tag_miss_victim_entry;
+  lam_cstate_e                                        tag_miss_victim_state;
+  lam_acc_fmt_e                                       tag_miss_victim_fmt;
+  logic            [LINE_ADDR_W-1:0]                  tag_miss_victim_line;
+  lam_fflags_t                                        tag_miss_victim_flags;
+  logic                                               miss_tag_grant_valid;
+  logic                                               miss_tag_grant_evict;
+  logic            [CACHE_IDX_W-1:0]                  issue_tag_entry;
+  lam_tag_info_t                                      tag_issue_info;
+  logic            [CACHE_IDX_W-1:0]                  issue_tag_evict_entry;
+  logic                                               tag_issue_evict_poison;
+  logic                                               issue_tag_update_valid;
+  lam_tag_update_t                                    issue_tag_update;
+  logic                                               pipe_tag_flags_valid;
+  lam_tag_flags_t                                     pipe_tag_flags;
+  lam_fflags_t                                        tag_pipe_flags;
+
+  // MISS STAGE
+  logic                                               miss_issue_ready_valid;
+  lam_ready_t                                         miss_issue_ready;
+  logic                                               miss_issue_evict_valid;
+  lam_evict_t                                         miss_issue_evict;
+  logic                                               issue_miss_evict_pop;
+  logic                                               issue_miss_fill_valid;
+  lam_fill_ar_t                                       issue_miss_fill;
+  logic                                               miss_issue_fill_space;
+  logic                                               miss_evt_eviction;
+  logic                                               miss_evt_set_hold;
+  logic                                               miss_fflags_valid;
+  lam_fflags_t                                        miss_fflags;
+
+  // DATA PIPELINE
+  logic                                               issue_pipe_valid;
+  lam_slot_t                                          issue_pipe_slot;
+  logic            [     DATA_W-1:0]                  issue_pipe_data;
+  logic            [            2:0]                  pipe_issue_fp_valid;
+  logic            [            2:0][CACHE_IDX_W-1:0] pipe_issue_fp_entry;
+  logic                                               pipe_alu_valid_d3;
+  lam_alu_ctl_t                                       pipe_alu_ctl_d3;
+  lam_cline_t                                         pipe_alu_line_d3;
+  logic            [     DATA_W-1:0]                  pipe_alu_data_d3;
+  lam_cline_t                                         alu_pipe_line_d3;
+  lam_cline_t                                         alu_pipe_line_d4;
+  lam_cline_t                                         alu_pipe_line_d5;
+  logic                                               alu_pipe_valid_d6;
+  lam_cline_t                                         alu_pipe_line_d6;
+  logic            [     DATA_W-1:0]                  alu_pipe_ret_d6;
+  logic                                               alu_pipe_match_d6;
+  lam_fflags_t                                        alu_pipe_flags_d6;
+  logic                                               pipe_resp_valid;
+  logic            [ RBUF_IDX_W-1:0]                  pipe_resp_idx;
+  lam_slice_rsp_t                                     pipe_resp;
+  logic                                               wdone_resp_valid;
+  logic            [ RBUF_IDX_W-1:0]                  wdone_resp_idx;
+  lam_slice_rsp_t                                     wdone_resp;
+  logic                                               pipe_evt_hit;
+  logic                                               pipe_evt_miss;
+  logic                                               pipe_evt_writeback;
+  logic                                               pipe_evt_fold;
+  logic                                               pipe_fflags_valid;
+  lam_fflags_t                                        pipe_fflags;
+
+  // MEMORY MANAGER
+  logic                                               lcache_mreq_rd_valid;
+  lam_mrd_req_t                                       lcache_mreq_rd_req;
+  logic                                               mreq_lcache_rd_ready;
+  logic                                               mreq_lcache_ret_valid;
+  lam_mrd_ret_t                                       mreq_lcache_ret;
+  logic                                               mreq_lcache_wr_can_req;
+  logic                                               mreq_lcache_wr_can_wb;
+  logic            [  WR_SLOT_W-1:0]                  mreq_lcache_wr_slot;
+  logic                                               lcache_mreq_wr_alloc_valid;
+  lam_mwr_alloc_t                                     lcache_mreq_wr_alloc;
+  logic                                               lcache_mreq_wr_data_valid;
+  lam_mwr_data_t                                      lcache_mreq_wr_data;
+  logic                                               mreq_lcache_wr_done_valid;
+  lam_mwr_done_t                                      mreq_lcache_wr_done;
+  logic                                               mreq_csr_rd_err_valid;
+  lam_err_rec_t                                       mreq_csr_rd_err;
+  logic                                               mreq_csr_wr_err_valid;
+  lam_err_rec_t                                       mreq_csr_wr_err;
+  logic                                               mreq_evt_rd_err;
+  logic                                               mreq_evt_wr_err;
+  logic                                               mreq_evt_writeback_err;
+  logic                                               mreq_evt_contained;
+  logic                                               mreq_contained;
+
+  // INTAKE
+  lam_intake #(
+      .LAM_COMBINE(LAM_COMBINE),
+      .LAM_HALF   (LAM_HALF),
+      .LAM_CAS128 (LAM_CAS128)
+  ) u_intake (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .sarb_slice_valid        (sarb_slice_valid),
+      .sarb_slice_req          (sarb_slice_req),
+      .slice_sarb_ready        (slice_sarb_ready),
+      .slice_xtbl_lookup_valid (slice_xtbl_lookup_valid),
+      .slice_xtbl_lookup_extent(slice_xtbl_lookup_extent),
+      .xtbl_slice_entry        (xtbl_slice_entry),
+      .xtbl_slice_busy         (xtbl_slice_busy),
+      .rbuf_intake_avail       (rbuf_intake_avail),
+      .rbuf_intake_idx         (rbuf_intake_idx),
+      .intake_rbuf_alloc       (intake_rbuf_alloc),
+      .intake_rbuf_payload     (intake_rbuf_payload),
+      .intake_lock_valid       (intake_lock_valid),
+      .intake_lock_line        (intake_lock_line),
+      .intake_lock_set         (intake_lock_set),
+      .intake_lock_rbuf        (intake_lock_rbuf),
+      .intake_lock_kind        (intake_lock_kind),
+      .lock_intake_stall       (lock_intake_stall),
+      .lock_intake_owner       (lock_intake_owner),
+      .lock_intake_lock        (lock_intake_lock),
+      .intake_tag_valid        (intake_tag_valid),
+      .intake_tag_line         (intake_tag_line),
+      .tag_intake_hit          (tag_intake_hit),
+      .tag_intake_entry        (tag_intake_entry),
+      .tag_intake_state        (tag_intake_state),
+      .intake_tag_pin_valid    (intake_tag_pin_valid),
+      .intake_tag_pin_entry    (intake_tag_pin_entry),
+      .intake_lock_hint_valid  (intake_lock_hint_valid),
+      .intake_lock_hint_lock   (intake_lock_hint_lock),
+      .intake_lock_hint_entry  (intake_lock_hint_entry),
+      .intake_issue_ready_valid(intake_issue_ready_valid),
+      .intake_issue_ready      (intake_issue_ready),
+      .intake_miss_valid       (intake_miss_valid),
+      .intake_miss_owner       (intake_miss_owner),
+      .intake_issue_err_valid  (intake_issue_err_valid),
+      .intake_issue_err        (intake_issue_err),
+      .issue_intake_err_space  (issue_intake_err_space),
+      .pipe_intake_rewrite_next(pipe_intake_rewrite_next),
+      .intake_evt_request      (intake_evt_request),
+      .intake_evt_decode_err   (intake_evt_decode_err),
+      .intake_evt_access_err   (intake_evt_access_err),
+      .intake_evt_request_err  (intake_evt_request_err),
+      .intake_evt_lock_full    (intake_evt_lock_full),
+      .intake_err_valid        (intake_err_valid),
+      .intake_err              (intake_err)
+  );
+
+  // REQUEST BUFFER
+  lam_rbuf u_rbuf (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rbuf_intake_avail      (rbuf_intake_avail),
+      .rbuf_intake_idx        (rbuf_intake_idx),
+      .intake_rbuf_alloc      (intake_rbuf_alloc),
+      .intake_rbuf_payload    (intake_rbuf_payload),
+      .pipe_rbuf_rd_valid     (pipe_rbuf_rd_valid),
+      .pipe_rbuf_rd_idx       (pipe_rbuf_rd_idx),
+      .rbuf_pipe_rd_payload   (rbuf_pipe_rd_payload),
+      .pipe_rbuf_wr_valid     (pipe_rbuf_wr_valid),
+      .pipe_rbuf_wr_idx       (pipe_rbuf_wr_idx),
+      .pipe_rbuf_wr_payload   (pipe_rbuf_wr_payload),
+      .issue_rbuf_host_idx    (issue_rbuf_host_idx),
+      .rbuf_issue_host        (rbuf_issue_host),
+      .miss_rbuf_host_idx     (miss_rbuf_host_idx),
+      .rbuf_miss_host         (rbuf_miss_host),
+      .lock_rbuf_link_valid   (lock_rbuf_link_valid),
+      .lock_rbuf_link_idx     (lock_rbuf_link_idx),
+      .lock_rbuf_link         (lock_rbuf_link),
+      .lock_rbuf_next_idx     (lock_rbuf_next_idx),
+      .rbuf_lock_next         (rbuf_lock_next),
+      .issue_rbuf_hold_valid  (issue_rbuf_hold_valid),
+      .issue_rbuf_hold_idx    (issue_rbuf_hold_idx),
+      .pipe_rbuf_release_valid(pipe_rbuf_release_valid),
+      .pipe_rbuf_release_idx  (pipe_rbuf_release_idx),
+      .resp_rbuf_free_valid   (resp_rbuf_free_valid),
+      .resp_rbuf_free_idx     (resp_rbuf_free_idx),
+      .pipe_rbuf_done_valid   (pipe_rbuf_done_valid),
+      .pipe_rbuf_done_idx     (pipe_rbuf_done_idx),
+      .xtbl_slice_snapshot    (xtbl_slice_snapshot),
+      .slice_xtbl_drained     (slice_xtbl_drained)
+  );
+
+  // LOCK TABLE
+  lam_lock u_lock (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .intake_lock_valid       (intake_lock_valid),
+      .intake_lock_line        (intake_lock_line),
+      .intake_lock_set         (intake_lock_set),
+      .intake_lock_rbuf        (intake_lock_rbuf),
+      .intake_lock_kind        (intake_lock_kind),
+      .lock_intake_stall       (lock_intake_stall),
+      .lock_intake_owner       (lock_intake_owner),
+      .lock_intake_lock        (lock_intake_lock),
+      .intake_lock_hint_valid  (intake_lock_hint_valid),
+      .intake_lock_hint_lock   (intake_lock_hint_lock),
+      .intake_lock_hint_entry  (intake_lock_hint_entry),
+      .issue_lock_line_lock    (issue_lock_line_lock),
+      .lock_issue_line         (lock_issue_line),
+      .miss_lock_line_lock     (miss_lock_line_lock),
+      .lock_miss_line          (lock_miss_line),
+      .issue_lock_final_valid  (issue_lock_final_valid),
+      .issue_lock_final_lock   (issue_lock_final_lock),
+      .issue_lock_final_fill   (issue_lock_final_fill),
+      .issue_lock_final_entry  (issue_lock_final_entry),
+      .lock_issue_route_valid  (lock_issue_route_valid),
+      .lock_issue_route        (lock_issue_route),
+      .pipe_lock_final_valid   (pipe_lock_final_valid),
+      .pipe_lock_final_lock    (pipe_lock_final_lock),
+      .lock_release_route_valid(lock_release_route_valid),
+      .lock_release_route      (lock_release_route),
+      .lock_tag_unpin_valid    (lock_tag_unpin_valid),
+      .lock_tag_unpin_entry    (lock_tag_unpin_entry),
+      .lock_rbuf_link_valid    (lock_rbuf_link_valid),
+      .lock_rbuf_link_idx      (lock_rbuf_link_idx),
+      .lock_rbuf_link          (lock_rbuf_link),
+      .lock_rbuf_next_idx      (lock_rbuf_next_idx),
+      .rbuf_lock_next          (rbuf_lock_next)
+  );
+
+  // CACHE TAGS
+  lam_lcache_tag #(
+      .LAM_CACHE_LINES(LAM_CACHE_LINES),
+      .SLICE_ID       (SLICE_ID)
+  ) u_tag (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .intake_tag_line       (intake_tag_line),
+      .tag_intake_hit        (tag_intake_hit),
+      .tag_intake_entry      (tag_intake_entry),
+      .tag_intake_state      (tag_intake_state),
+      .intake_tag_pin_valid  (intake_tag_pin_valid),
+      .intake_tag_pin_entry  (intake_tag_pin_entry),
+      .miss_tag_line         (miss_tag_line),
+      .tag_miss_found        (tag_miss_found),
+      .tag_miss_victim_valid (tag_miss_victim_valid),
+      .tag_miss_victim_entry (tag_miss_victim_entry),
+      .tag_miss_victim_state (tag_miss_victim_state),
+      .tag_miss_victim_fmt   (tag_miss_victim_fmt),
+      .tag_miss_victim_line  (tag_miss_victim_line),
+      .tag_miss_victim_flags (tag_miss_victim_flags),
+      .miss_tag_grant_valid  (miss_tag_grant_valid),
+      .miss_tag_grant_evict  (miss_tag_grant_evict),
+      .issue_tag_entry       (issue_tag_entry),
+      .tag_issue_info        (tag_issue_info),
+      .issue_tag_evict_entry (issue_tag_evict_entry),
+      .tag_issue_evict_poison(tag_issue_evict_poison),
+      .issue_tag_update_valid(issue_tag_update_valid),
+      .issue_tag_update      (issue_tag_update),
+      .pipe_tag_flags_valid  (pipe_tag_flags_valid),
+      .pipe_tag_flags        (pipe_tag_flags),
+      .tag_pipe_flags        (tag_pipe_flags),
+      .lock_tag_unpin_valid  (lock_tag_unpin_valid),
+      .lock_tag_unpin_entry  (lock_tag_unpin_entry)
+  );
+
+  // MISS STAGE
+  lam_lcache_miss #(
+      .LAM_CACHE_LINES(LAM_CACHE_LINES)
+  ) u_miss (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .intake_miss_valid       (intake_miss_valid),
+      .intake_miss_owner       (intake_miss_owner),
+      .lock_issue_route_valid  (lock_issue_route_valid),
+      .lock_issue_route        (lock_issue_route),
+      .lock_release_route_valid(lock_release_route_valid),
+      .lock_release_route      (lock_release_route),
+      .miss_lock_line_lock     (miss_lock_line_lock),
+      .lock_miss_line          (lock_miss_line),
+      .miss_rbuf_host_idx      (miss_rbuf_host_idx),
+      .rbuf_miss_host          (rbuf_miss_host),
+      .intake_tag_valid        (intake_tag_valid),
+      .intake_tag_line         (intake_tag_line),
+      .miss_tag_line           (miss_tag_line),
+      .tag_miss_found          (tag_miss_found),
+      .tag_miss_victim_valid   (tag_miss_victim_valid),
+      .tag_miss_victim_entry   (tag_miss_victim_entry),
+      .tag_miss_victim_state   (tag_miss_victim_state),
+      .tag_miss_victim_fmt     (tag_miss_victim_fmt),
+      .tag_miss_victim_line    (tag_miss_victim_line),
+      .tag_miss_victim_flags   (tag_miss_victim_flags),
+      .miss_tag_grant_valid    (miss_tag_grant_valid),
+      .miss_tag_grant_evict    (miss_tag_grant_evict),
+      .miss_issue_ready_valid  (miss_issue_ready_valid),
+      .miss_issue_ready        (miss_issue_ready),
+      .miss_issue_evict_valid  (miss_issue_evict_valid),
+      .miss_issue_evict        (miss_issue_evict),
+      .issue_miss_evict_pop    (issue_miss_evict_pop),
+      .issue_miss_fill_valid   (issue_miss_fill_valid),
+      .issue_miss_fill         (issue_miss_fill),
+      .miss_issue_fill_space   (miss_issue_fill_space),
+      .lcache_mreq_rd_valid    (lcache_mreq_rd_valid),
+      .lcache_mreq_rd_req      (lcache_mreq_rd_req),
+      .mreq_lcache_rd_ready    (mreq_lcache_rd_ready),
+      .slice_sarb_set_hold     (slice_sarb_set_hold),
+      .miss_evt_eviction       (miss_evt_eviction),
+      .miss_evt_set_hold       (miss_evt_set_hold),
+      .miss_fflags_valid       (miss_fflags_valid),
+      .miss_fflags             (miss_fflags)
+  );
+
+  // ISSUE
+  lam_lcache_issue u_issue (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .intake_issue_ready_valid  (intake_issue_ready_valid),
+      .intake_issue_ready        (intake_issue_ready),
+      .lock_issue_route_valid    (lock_issue_route_valid),
+      .lock_issue_route          (lock_issue_route),
+      .lock_release_route_valid  (lock_release_route_valid),
+      .lock_release_route        (lock_release_route),
+      .miss_issue_ready_valid    (miss_issue_ready_valid),
+      .miss_issue_ready          (miss_issue_ready),
+      .intake_issue_err_valid    (intake_issue_err_valid),
+      .intake_issue_err          (intake_issue_err),
+      .issue_intake_err_space    (issue_intake_err_space),
+      .mreq_lcache_ret_valid     (mreq_lcache_ret_valid),
+      .mreq_lcache_ret           (mreq_lcache_ret),
+      .miss_issue_evict_valid    (miss_issue_evict_valid),
+      .miss_issue_evict          (miss_issue_evict),
+      .issue_miss_evict_pop      (issue_miss_evict_pop),
+      .issue_miss_fill_valid     (issue_miss_fill_valid),
+      .issue_miss_fill           (issue_miss_fill),
+      .miss_issue_fill_space     (miss_issue_fill_space),
+      .mreq_lcache_wr_can_req    (mreq_lcache_wr_can_req),
+      .mreq_lcache_wr_can_wb     (mreq_lcache_wr_can_wb),
+      .mreq_lcache_wr_slot       (mreq_lcache_wr_slot),
+      .lcache_mreq_wr_alloc_valid(lcache_mreq_wr_alloc_valid),
+      .lcache_mreq_wr_alloc      (lcache_mreq_wr_alloc),
+      .issue_tag_entry           (issue_tag_entry),
+      .tag_issue_info            (tag_issue_info),
+      .issue_tag_evict_entry     (issue_tag_evict_entry),
+      .tag_issue_evict_poison    (tag_issue_evict_poison),
+      .issue_tag_update_valid    (issue_tag_update_valid),
+      .issue_tag_update          (issue_tag_update),
+      .issue_lock_line_lock      (issue_lock_line_lock),
+      .lock_issue_line           (lock_issue_line),
+      .issue_lock_final_valid    (issue_lock_final_valid),
+      .issue_lock_final_lock     (issue_lock_final_lock),
+      .issue_lock_final_fill     (issue_lock_final_fill),
+      .issue_lock_final_entry    (issue_lock_final_entry),
+      .issue_rbuf_host_idx       (issue_rbuf_host_idx),
+      .rbuf_issue_host           (rbuf_issue_host),
+      .issue_rbuf_hold_valid     (issue_rbuf_hold_valid),
+      .issue_rbuf_hold_idx       (issue_rbuf_hold_idx),
+      .pipe_issue_fp_valid       (pipe_issue_fp_valid),
+      .pipe_issue_fp_entry       (pipe_issue_fp_entry),
+      .issue_pipe_valid          (issue_pipe_valid),
+      .issue_pipe_slot           (issue_pipe_slot),
+      .issue_pipe_data           (issue_pipe_data)
+  );
+
+  // DATA PIPELINE
+  lam_lcache_pipe #(
+      .LAM_CACHE_LINES(LAM_CACHE_LINES)
+  ) u_pipe (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .issue_pipe_valid         (issue_pipe_valid),
+      .issue_pipe_slot          (issue_pipe_slot),
+      .issue_pipe_data          (issue_pipe_data),
+      .pipe_issue_fp_valid      (pipe_issue_fp_valid),
+      .pipe_issue_fp_entry      (pipe_issue_fp_entry),
+      .pipe_rbuf_rd_valid       (pipe_rbuf_rd_valid),
+      .pipe_rbuf_rd_idx         (pipe_rbuf_rd_idx),
+      .rbuf_pipe_rd_payload     (rbuf_pipe_rd_payload),
+      .pipe_rbuf_wr_valid       (pipe_rbuf_wr_valid),
+      .pipe_rbuf_wr_idx         (pipe_rbuf_wr_idx),
+      .pipe_rbuf_wr_payload     (pipe_rbuf_wr_payload),
+      .pipe_intake_rewrite_next (pipe_intake_rewrite_next),
+      .pipe_rbuf_release_valid  (pipe_rbuf_release_valid),
+      .pipe_rbuf_release_idx    (pipe_rbuf_release_idx),
+      .pipe_rbuf_done_valid     (pipe_rbuf_done_valid),
+      .pipe_rbuf_done_idx       (pipe_rbuf_done_idx),
+      .pipe_alu_valid_d3        (pipe_alu_valid_d3),
+      .pipe_alu_ctl_d3          (pipe_alu_ctl_d3),
+      .pipe_alu_line_d3         (pipe_alu_line_d3),
+      .pipe_alu_data_d3         (pipe_alu_data_d3),
+      .alu_pipe_line_d3         (alu_pipe_line_d3),
+      .alu_pipe_line_d4         (alu_pipe_line_d4),
+      .alu_pipe_line_d5         (alu_pipe_line_d5),
+      .alu_pipe_line_d6         (alu_pipe_line_d6),
+      .alu_pipe_ret_d6          (alu_pipe_ret_d6),
+      .alu_pipe_match_d6        (alu_pipe_match_d6),
+      .alu_pipe_flags_d6        (alu_pipe_flags_d6),
+      .pipe_tag_flags_valid     (pipe_tag_flags_valid),
+      .pipe_tag_flags           (pipe_tag_flags),
+      .tag_pipe_flags           (tag_pipe_flags),
+      .lcache_mreq_wr_data_valid(lcache_mreq_wr_data_valid),
+      .lcache_mreq_wr_data      (lcache_mreq_wr_data),
+      .mreq_lcache_wr_done_valid(mreq_lcache_wr_done_valid),
+      .mreq_lcache_wr_done      (mreq_lcache_wr_done),
+      .pipe_lock_final_valid    (pipe_lock_final_valid),
+      .pipe_lock_final_lock     (pipe_lock_final_lock),
+      .pipe_resp_valid          (pipe_resp_valid),
+      .pipe_resp_idx            (pipe_resp_idx),
+      .pipe_resp                (pipe_resp),
+      .wdone_resp_valid         (wdone_resp_valid),
+      .wdone_resp_idx           (wdone_resp_idx),
+      .wdone_resp               (wdone_resp),
+      .slice_csr_trace_valid    (slice_csr_trace_valid),
+      .slice_csr_trace          (slice_csr_trace),
+      .pipe_evt_hit             (pipe_evt_hit),
+      .pipe_evt_miss            (pipe_evt_miss),
+      .pipe_evt_writeback       (pipe_evt_writeback),
+      .pipe_evt_fold            (pipe_evt_fold),
+      .pipe_fflags_valid        (pipe_fflags_valid),
+      .pipe_fflags              (pipe_fflags)
+  );
+
+  // ALU
+  lam_alu #(
+      .LAM_COMBINE(LAM_COMBINE),
+      .LAM_HALF   (LAM_HALF),
+      .LAM_CAS128 (LAM_CAS128)
+  ) u_alu (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pipe_alu_valid_d3(pipe_alu_valid_d3),
+      .pipe_alu_ctl_d3  (pipe_alu_ctl_d3),
+      .pipe_alu_line_d3 (pipe_alu_line_d3),
+      .pipe_alu_data_d3 (pipe_alu_data_d3),
+      .alu_pipe_line_d3 (alu_pipe_line_d3),
+      .alu_pipe_line_d4 (alu_pipe_line_d4),
+      .alu_pipe_line_d5 (alu_pipe_line_d5),
+      .alu_pipe_valid_d6(alu_pipe_valid_d6),
+      .alu_pipe_line_d6 (alu_pipe_line_d6),
+      .alu_pipe_ret_d6  (alu_pipe_ret_d6),
+      .alu_pipe_match_d6(alu_pipe_match_d6),
+      .alu_pipe_flags_d6(alu_pipe_flags_d6)
+  );
+
+  // MEMORY MANAGER
+  lam_mreq #(
+      .SLICE_ID(SLICE_ID)
+  ) u_mreq (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .lcache_mreq_rd_valid      (lcache_mreq_rd_valid),
+      .lcache_mreq_rd_req        (lcache_mreq_rd_req),
+      .mreq_lcache_rd_ready      (mreq_lcache_rd_ready),
+      .mreq_lcache_ret_valid     (mreq_lcache_ret_valid),
+      .mreq_lcache_ret           (mreq_lcache_ret),
+      .mreq_lcache_wr_can_req    (mreq_lcache_wr_can_req),
+      .mreq_lcache_wr_can_wb     (mreq_lcache_wr_can_wb),
+      .mreq_lcache_wr_slot       (mreq_lcache_wr_slot),
+      .lcache_mreq_wr_alloc_valid(lcache_mreq_wr_alloc_valid),
+      .lcache_mreq_wr_alloc      (lcache_mreq_wr_alloc),
+      .lcache_mreq_wr_data_valid (lcache_mreq_wr_data_valid),
+      .lcache_mreq_wr_data       (lcache_mreq_wr_data),
+      .mreq_lcache_wr_done_valid (mreq_lcache_wr_done_valid),
+      .mreq_lcache_wr_done       (mreq_lcache_wr_done),
+      .axi_awvalid               (axi_awvalid),
+      .axi_awready               (axi_awready),
+      .axi_aw                    (axi_aw),
+      .axi_wvalid                (axi_wvalid),
+      .axi_wready                (axi_wready),
+      .axi_w                     (axi_w),
+      .axi_bvalid                (axi_bvalid),
+      .axi_bready                (axi_bready),
+      .axi_b                     (axi_b),
+      .axi_arvalid               (axi_arvalid),
+      .axi_arready               (axi_arready),
+      .axi_ar                    (axi_ar),
+      .axi_rvalid                (axi_rvalid),
+      .axi_rready                (axi_rready),
+      .axi_r                     (axi_r),
+      .mreq_csr_rd_err_valid     (mreq_csr_rd_err_valid),
+      .mreq_csr_rd_err           (mreq_csr_rd_err),
+      .mreq_csr_wr_err_valid     (mreq_csr_wr_err_valid),
+      .mreq_csr_wr_err           (mreq_csr_wr_err),
+      .mreq_evt_rd_err           (mreq_evt_rd_err),
+      .mreq_evt_wr_err           (mreq_evt_wr_err),
+      .mreq_evt_writeback_err    (mreq_evt_writeback_err),
+      .mreq_evt_contained        (mreq_evt_contained),
+      .mreq_contained            (mreq_contained)
+  );
+
+  // RESPONSES
+  lam_resp u_resp (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pipe_resp_valid       (pipe_resp_valid),
+      .pipe_resp_idx         (pipe_resp_idx),
+      .pipe_resp             (pipe_resp),
+      .wdone_resp_valid      (wdone_resp_valid),
+      .wdone_resp_idx        (wdone_resp_idx),
+      .wdone_resp            (wdone_resp),
+      .resp_rbuf_free_valid  (resp_rbuf_free_valid),
+      .resp_rbuf_free_idx    (resp_rbuf_free_idx),
+      .slice_hport_rsp_valid (slice_hport_rsp_valid),
+      .slice_hport_rsp       (slice_hport_rsp),
+      .hport_slice_rsp_credit(hport_slice_rsp_credit)
+  );
+
+  // EVENTS AND ERRORS
+  // Registered here, so the counters see each event two cycles late at most.
+  lam_slice_evt_t evt;
+
+  always_comb begin
+    evt = '0;
+    evt.request = intake_evt_request;
+    evt.decode_err = intake_evt_decode_err;
+    evt.access_err = intake_evt_access_err;
+    evt.request_err = intake_evt_request_err;
+    evt.hit = pipe_evt_hit;
+    evt.miss = pipe_evt_miss;
+    evt.eviction = miss_evt_eviction;
+    evt.writeback = pipe_evt_writeback;
+    evt.fold = pipe_evt_fold;
+    evt.lock_full = intake_evt_lock_full;
+    evt.set_hold = miss_evt_set_hold;
+    evt.mem_read_err = mreq_evt_rd_err;
+    evt.mem_write_err = mreq_evt_wr_err;
+    evt.writeback_err = mreq_evt_writeback_err;
+    evt.contained = mreq_evt_contained;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_csr_evt <= '0;
+      slice_csr_err_valid <= '0;
+      slice_csr_fflags_valid <= 1'b0;
+    end else begin
+      slice_csr_evt <= evt;
+      slice_csr_err_valid <= {mreq_csr_wr_err_valid, mreq_csr_rd_err_valid, 1'b0, intake_err_valid};
+      slice_csr_fflags_valid <= pipe_fflags_valid || miss_fflags_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slice_csr_err <= {mreq_csr_wr_err, mreq_csr_rd_err, lam_err_rec_t'('0), intake_err};
+    slice_csr_fflags <= (pipe_fflags_valid ? pipe_fflags : '0) | (miss_fflags_valid ? miss_fflags : '0);
+  end
+
+  assign slice_csr_contained = mreq_contained;
+
+  // The pipeline keeps its own stage valids, so the ALU's D6 valid is not needed.
+  logic unused_alu_valid;
+
+  assign unused_alu_valid = alu_pipe_valid_d6;
+
+endmodule
