@@ -14,3 +14,6 @@ SIM_MACRO_MODELS := $(wildcard syn/models/*.sv)
 
 sim-check:
 	@command -v $(SIM) >/dev/null || { echo "simulator $(SIM) not found" >&2; exit 1; }
+
+# Random two-state start of one module's flops: $(1) seed, $(2) module.
+SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
