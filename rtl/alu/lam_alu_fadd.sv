@@ -32,7 +32,6 @@ module lam_alu_fadd
   localparam int unsigned EXT_W = SIG_W + 3;  // guard, round and sticky below
   localparam int unsigned SUM_W = EXT_W + 1;
   localparam int unsigned SHIFT_W = $clog2(EXT_W + 1);
-  localparam int unsigned KEY_W = EXP_W + SIG_W;
 
   typedef struct packed {
     logic        nan;
@@ -42,57 +41,52 @@ module lam_alu_fadd
     lam_fp_fmt_e target;
   } special_t;
 
-  // D3: ORDER AND SHIFT
-  logic [KEY_W-1:0] a_key;
-  logic [KEY_W-1:0] b_key;
-  logic swap;
-  logic signed [EXP_W-1:0] big_exponent;
-  logic signed [EXP_W-1:0] small_exponent;
-  logic [EXP_W-1:0] distance;
-  logic signed [EXP_W-1:0] target_emin;
-  logic [EXP_W-1:0] headroom;
-  logic subtract;
-  logic sign;
-  logic zero_sign;
-  special_t special_d3;
-
   // D4: ALIGN AND ADD
   logic valid_d4;
-  logic [SIG_W-1:0] big_significand_d4;
-  logic [SIG_W-1:0] small_significand_d4;
-  logic [SHIFT_W-1:0] shift_d4;
-  logic [SHIFT_W-1:0] limit_d4;
-  logic subtract_d4;
-  logic sign_d4;
-  logic zero_sign_d4;
-  logic signed [EXP_W-1:0] exponent_d4;
-  special_t special_d4;
-  logic [EXT_W-1:0] small_extended;
-  logic [EXT_W-1:0] shifted;
+  lam_fp_fmt_e target_d4;
+  logic a_sign_d4;
+  logic signed [EXP_W-1:0] a_exponent_d4;
+  logic [SIG_W-1:0] a_significand_d4;
+  logic a_infinity_d4;
+  logic a_nan_d4;
+  logic a_snan_d4;
+  logic b_sign_d4;
+  logic signed [EXP_W-1:0] b_exponent_d4;
+  logic [SIG_W-1:0] b_significand_d4;
+  logic b_infinity_d4;
+  logic b_nan_d4;
+  logic b_snan_d4;
+  logic exponent_swap;
+  logic reverse;
+  logic subtract;
+  logic signed [EXP_W-1:0] big_exponent;
+  logic [EXP_W-1:0] distance;
+  logic [SHIFT_W-1:0] shift;
+  logic [SIG_W-1:0] big_significand;
+  logic [SIG_W-1:0] small_significand;
+  logic [EXT_W-1:0] big_extended;
   logic [EXT_W-1:0] aligned;
-  logic sticky;
   logic [SUM_W-1:0] sum;
-  logic [SHIFT_W-1:0] limit_position;
-  logic [EXT_W-1:0] limit_mask;
+  logic signed [EXP_W-1:0] target_emin;
+  logic [EXP_W-1:0] headroom;
+  logic sign;
+  logic zero_sign;
+  special_t special_d4;
 
-  // D5: NORMALIZE
+  // D5: NORMALIZE AND ROUND
   logic valid_d5;
   logic [SUM_W-1:0] sum_d5;
-  logic [EXT_W-1:0] limit_mask_d5;
+  logic [SHIFT_W-1:0] limit_d5;
   logic signed [EXP_W-1:0] exponent_d5;
   logic sign_d5;
   logic zero_sign_d5;
   special_t special_d5;
+  logic [SHIFT_W-1:0] limit_position;
+  logic [EXT_W-1:0] limit_mask;
   logic [SHIFT_W-1:0] leading_zeros;
   logic [EXT_W-1:0] norm;
   logic signed [EXP_W-1:0] norm_exponent;
   logic result_sign;
-
-  // D6: ROUND
-  logic [EXT_W-1:0] norm_d6;
-  logic signed [EXP_W-1:0] exponent_d6;
-  logic sign_d6;
-  special_t special_d6;
   logic [RES_W-1:0] f64_result;
   logic [31:0] f32_result;
   logic [15:0] bf16_result;
@@ -105,43 +99,26 @@ module lam_alu_fadd
   logic [RES_W-1:0] rounded;
   logic [RES_W-1:0] f64_nan;
   logic [RES_W-1:0] f64_inf;
+  logic [RES_W-1:0] final_result;
+  lam_fflags_t final_flags;
 
-  // D3: ORDER AND SHIFT
-  // Operands arrive normalized, or with leading zeros only at an emin no
-  // higher than the target's, so comparing exponent and significand as one
-  // key orders their magnitudes and the significand difference is never
-  // negative.
-  assign a_key = {!a_exponent[EXP_W-1], a_exponent[EXP_W-2:0], a_significand};
-  assign b_key = {!b_exponent[EXP_W-1], b_exponent[EXP_W-2:0], b_significand};
-  assign swap = (b_key > a_key);
-  assign big_exponent = swap ? b_exponent : a_exponent;
-  assign small_exponent = swap ? a_exponent : b_exponent;
-  assign distance = big_exponent - small_exponent;
-  assign subtract = a_sign ^ b_sign;
+  // D6: RESULT
+  logic [RES_W-1:0] result_d6;
+  lam_fflags_t flags_d6;
 
-  always_comb begin
-    case (target)
-      FMT_F64: target_emin = EXP_W'(-1022);
-      FMT_F16: target_emin = EXP_W'(-14);
-      default: target_emin = EXP_W'(-126);
-    endcase
-  end
+  // Shifts right, keeping guard and round bits and folding the rest into sticky.
+  function automatic logic [EXT_W-1:0] align(input logic [SIG_W-1:0] significand,
+                                             input logic [SHIFT_W-1:0] amount);
+    logic [EXT_W-1:0] extended;
+    logic [EXT_W-1:0] shifted;
+    logic sticky;
+    extended = {significand, 3'b000};
+    shifted = extended >> amount;
+    sticky = |(extended & ~({EXT_W{1'b1}} << amount));
+    return {shifted[EXT_W-1:1], shifted[0] || sticky};
+  endfunction
 
-  // Normalization may shift left only down to the target's emin.
-  assign headroom = big_exponent - target_emin;
-
-  // An exact zero sum is +0 unless both operands are -0.
-  assign sign = swap ? b_sign : a_sign;
-  assign zero_sign = a_sign && b_sign;
-
-  always_comb begin
-    special_d3.nan = a_nan || b_nan || (a_infinity && b_infinity && subtract);
-    special_d3.invalid = a_snan || b_snan || (a_infinity && b_infinity && subtract);
-    special_d3.infinity = a_infinity || b_infinity;
-    special_d3.infinity_sign = a_infinity ? a_sign : b_sign;
-    special_d3.target = target;
-  end
-
+  // D3: OPERAND REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_d4 <= 1'b0;
@@ -154,46 +131,95 @@ module lam_alu_fadd
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      big_significand_d4 <= swap ? b_significand : a_significand;
-      small_significand_d4 <= swap ? a_significand : b_significand;
-      shift_d4 <= (distance > EXP_W'(EXT_W)) ? SHIFT_W'(EXT_W) : SHIFT_W'(distance);
-      limit_d4 <= (headroom > EXP_W'(EXT_W)) ? SHIFT_W'(EXT_W) : SHIFT_W'(headroom);
-      subtract_d4 <= subtract;
-      sign_d4 <= sign;
-      zero_sign_d4 <= zero_sign;
-      exponent_d4 <= big_exponent;
-      special_d4 <= special_d3;
+      target_d4 <= target;
+      a_sign_d4 <= a_sign;
+      a_exponent_d4 <= a_exponent;
+      a_significand_d4 <= a_significand;
+      a_infinity_d4 <= a_infinity;
+      a_nan_d4 <= a_nan;
+      a_snan_d4 <= a_snan;
+      b_sign_d4 <= b_sign;
+      b_exponent_d4 <= b_exponent;
+      b_significand_d4 <= b_significand;
+      b_infinity_d4 <= b_infinity;
+      b_nan_d4 <= b_nan;
+      b_snan_d4 <= b_snan;
     end
   end
 
-  // D4: ALIGN AND ADD
-  assign small_extended = {small_significand_d4, 3'b000};
-  assign shifted = small_extended >> shift_d4;
-  assign sticky = |(small_extended & ~({EXT_W{1'b1}} << shift_d4));
-  assign aligned = {shifted[EXT_W-1:1], shifted[0] || sticky};
-  assign sum = subtract_d4 ? {1'b0, big_significand_d4, 3'b000} - {1'b0, aligned}
-                           : {1'b0, big_significand_d4, 3'b000} + {1'b0, aligned};
+  // D4: ORDER
+  // Operands arrive normalized, or with leading zeros only at an emin no
+  // higher than the target's, so the larger exponent marks the larger
+  // magnitude. Between equal exponents nothing is shifted, so the significand
+  // compare runs beside the shifter and only reverses the subtraction, which
+  // keeps the difference from going negative.
+  assign exponent_swap = (b_exponent_d4 > a_exponent_d4);
+  assign reverse = (a_exponent_d4 == b_exponent_d4) && (b_significand_d4 > a_significand_d4);
+  assign subtract = a_sign_d4 ^ b_sign_d4;
 
-  // A one at the limit stops the leading-zero count there.
-  assign limit_position = SHIFT_W'(EXT_W - 1) - limit_d4;
-  assign limit_mask = (limit_d4 < SHIFT_W'(EXT_W)) ? (EXT_W'(1) << limit_position) : '0;
+  assign big_exponent = exponent_swap ? b_exponent_d4 : a_exponent_d4;
+  assign distance = exponent_swap ? b_exponent_d4 - a_exponent_d4 : a_exponent_d4 - b_exponent_d4;
+  assign shift = (distance > EXP_W'(EXT_W)) ? SHIFT_W'(EXT_W) : SHIFT_W'(distance);
+  assign big_significand = exponent_swap ? b_significand_d4 : a_significand_d4;
+  assign small_significand = exponent_swap ? a_significand_d4 : b_significand_d4;
+
+  // D4: ALIGN AND ADD
+  assign big_extended = {big_significand, 3'b000};
+  assign aligned = align(small_significand, shift);
+
+  always_comb begin
+    if (!subtract) begin
+      sum = {1'b0, big_extended} + {1'b0, aligned};
+    end else if (reverse) begin
+      sum = {1'b0, aligned} - {1'b0, big_extended};
+    end else begin
+      sum = {1'b0, big_extended} - {1'b0, aligned};
+    end
+  end
+
+  // An exact zero sum is +0 unless both operands are -0.
+  assign sign = (exponent_swap || reverse) ? b_sign_d4 : a_sign_d4;
+  assign zero_sign = a_sign_d4 && b_sign_d4;
+
+  // Normalization may shift left only down to the target's emin.
+  always_comb begin
+    case (target_d4)
+      FMT_F64: target_emin = EXP_W'(-1022);
+      FMT_F16: target_emin = EXP_W'(-14);
+      default: target_emin = EXP_W'(-126);
+    endcase
+  end
+
+  assign headroom = big_exponent - target_emin;
+
+  always_comb begin
+    special_d4.nan = a_nan_d4 || b_nan_d4 || (a_infinity_d4 && b_infinity_d4 && subtract);
+    special_d4.invalid = a_snan_d4 || b_snan_d4 || (a_infinity_d4 && b_infinity_d4 && subtract);
+    special_d4.infinity = a_infinity_d4 || b_infinity_d4;
+    special_d4.infinity_sign = a_infinity_d4 ? a_sign_d4 : b_sign_d4;
+    special_d4.target = target_d4;
+  end
 
   always_ff @(posedge clk) begin
     if (valid_d4) begin
       sum_d5 <= sum;
-      limit_mask_d5 <= limit_mask;
-      exponent_d5 <= exponent_d4;
-      sign_d5 <= sign_d4;
-      zero_sign_d5 <= zero_sign_d4;
+      limit_d5 <= (headroom > EXP_W'(EXT_W)) ? SHIFT_W'(EXT_W) : SHIFT_W'(headroom);
+      exponent_d5 <= big_exponent;
+      sign_d5 <= sign;
+      zero_sign_d5 <= zero_sign;
       special_d5 <= special_d4;
     end
   end
 
   // D5: NORMALIZE
+  // A one at the limit stops the leading-zero count there.
+  assign limit_position = SHIFT_W'(EXT_W - 1) - limit_d5;
+  assign limit_mask = (limit_d5 < SHIFT_W'(EXT_W)) ? (EXT_W'(1) << limit_position) : '0;
+
   lam_alu_lzc #(
       .WIDTH(EXT_W)
   ) lzc (
-      .value(sum_d5[EXT_W-1:0] | limit_mask_d5),
+      .value(sum_d5[EXT_W-1:0] | limit_mask),
       .count(leading_zeros)
   );
 
@@ -209,16 +235,7 @@ module lam_alu_fadd
 
   assign result_sign = (sum_d5 == '0) ? zero_sign_d5 : sign_d5;
 
-  always_ff @(posedge clk) begin
-    if (valid_d5) begin
-      norm_d6 <= norm;
-      exponent_d6 <= norm_exponent;
-      sign_d6 <= result_sign;
-      special_d6 <= special_d5;
-    end
-  end
-
-  // D6: ROUND
+  // D5: ROUND
   lam_alu_fround #(
       .IN_W(EXT_W),
       .EXP_W(EXP_W),
@@ -226,9 +243,9 @@ module lam_alu_fadd
       .FIELD_W(8),
       .BIAS(127)
   ) round_f32 (
-      .sign(sign_d6),
-      .exponent(exponent_d6),
-      .norm(norm_d6),
+      .sign(result_sign),
+      .exponent(norm_exponent),
+      .norm(norm),
       .result(f32_result),
       .overflow(f32_flags[2]),
       .underflow(f32_flags[1]),
@@ -243,9 +260,9 @@ module lam_alu_fadd
         .FIELD_W(11),
         .BIAS(1023)
     ) round_f64 (
-        .sign(sign_d6),
-        .exponent(exponent_d6),
-        .norm(norm_d6),
+        .sign(result_sign),
+        .exponent(norm_exponent),
+        .norm(norm),
         .result(f64_result),
         .overflow(f64_flags[2]),
         .underflow(f64_flags[1]),
@@ -253,7 +270,7 @@ module lam_alu_fadd
     );
 
     assign f64_nan = QNAN_F64;
-    assign f64_inf = {special_d6.infinity_sign, 11'h7FF, 52'd0};
+    assign f64_inf = {special_d5.infinity_sign, 11'h7FF, 52'd0};
   end else begin : gen_no_f64
     assign f64_result = '0;
     assign f64_flags = '0;
@@ -269,9 +286,9 @@ module lam_alu_fadd
         .FIELD_W(8),
         .BIAS(127)
     ) round_bf16 (
-        .sign(sign_d6),
-        .exponent(exponent_d6),
-        .norm(norm_d6),
+        .sign(result_sign),
+        .exponent(norm_exponent),
+        .norm(norm),
         .result(bf16_result),
         .overflow(bf16_flags[2]),
         .underflow(bf16_flags[1]),
@@ -285,9 +302,9 @@ module lam_alu_fadd
         .FIELD_W(5),
         .BIAS(15)
     ) round_f16 (
-        .sign(sign_d6),
-        .exponent(exponent_d6),
-        .norm(norm_d6),
+        .sign(result_sign),
+        .exponent(norm_exponent),
+        .norm(norm),
         .result(f16_result),
         .overflow(f16_flags[2]),
         .underflow(f16_flags[1]),
@@ -302,7 +319,7 @@ module lam_alu_fadd
 
   always_comb begin
     rounded = '0;
-    case (special_d6.target)
+    case (special_d5.target)
       FMT_F64: begin
         rounded = f64_result;
         round_flags = f64_flags;
@@ -322,27 +339,38 @@ module lam_alu_fadd
     endcase
   end
 
-  // SPECIAL RESULTS
+  // D5: SPECIAL RESULTS
   always_comb begin
-    result = rounded;
-    flags = '0;
-    flags.of = round_flags[2];
-    flags.uf = round_flags[1];
-    flags.nx = round_flags[0];
-    if (special_d6.nan || special_d6.infinity) begin
-      result = '0;
-      flags = '0;
-      flags.nv = special_d6.invalid;
-      case (special_d6.target)
-        FMT_F64: result = special_d6.nan ? f64_nan : f64_inf;
+    final_result = rounded;
+    final_flags = '0;
+    final_flags.of = round_flags[2];
+    final_flags.uf = round_flags[1];
+    final_flags.nx = round_flags[0];
+    if (special_d5.nan || special_d5.infinity) begin
+      final_result = '0;
+      final_flags = '0;
+      final_flags.nv = special_d5.invalid;
+      case (special_d5.target)
+        FMT_F64: final_result = special_d5.nan ? f64_nan : f64_inf;
         FMT_BF16:
-        result[15:0] = special_d6.nan ? QNAN_BF16 : {special_d6.infinity_sign, 8'hFF, 7'd0};
+        final_result[15:0] = special_d5.nan ? QNAN_BF16 : {special_d5.infinity_sign, 8'hFF, 7'd0};
         FMT_F16:
-        result[15:0] = special_d6.nan ? QNAN_F16 : {special_d6.infinity_sign, 5'h1F, 10'd0};
+        final_result[15:0] = special_d5.nan ? QNAN_F16 : {special_d5.infinity_sign, 5'h1F, 10'd0};
         default:
-        result[31:0] = special_d6.nan ? QNAN_F32 : {special_d6.infinity_sign, 8'hFF, 23'd0};
+        final_result[31:0] = special_d5.nan ? QNAN_F32 : {special_d5.infinity_sign, 8'hFF, 23'd0};
       endcase
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (valid_d5) begin
+      result_d6 <= final_result;
+      flags_d6  <= final_flags;
+    end
+  end
+
+  // D6: RESULT
+  assign result = result_d6;
+  assign flags  = flags_d6;
 
 endmodule
