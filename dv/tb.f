@@ -1,0 +1,22 @@
++incdir+tb
++incdir+tests
++incdir+model
+../rtl/chk/lam_alu_chk.sv
+../rtl/chk/lam_csr_chk.sv
+../rtl/chk/lam_fifo_chk.sv
+../rtl/chk/lam_hport_chk.sv
+../rtl/chk/lam_lcache_chk.sv
+../rtl/chk/lam_lock_chk.sv
+../rtl/chk/lam_lock_mfifo_chk.sv
+../rtl/chk/lam_mreq_chk.sv
+../rtl/chk/lam_rbuf_chk.sv
+../rtl/chk/lam_resp_chk.sv
+../rtl/chk/lam_sarb_chk.sv
+../rtl/chk/lam_slice_chk.sv
+../rtl/chk/lam_top_chk.sv
+../rtl/chk/lam_xtbl_chk.sv
+tb/lam_tb_if.sv
+tb/lam_tb_pkg.sv
+tests/lam_test_pkg.sv
+tb/lam_tb_chk.sv
+tb/tb.sv

@@ -1,0 +1,705 @@
+class lam_txn;
+  int unsigned host;
+  lam_host_req_t req;
+  longint unsigned index;  // accept count of its host
+  longint unsigned accept_cycle;
+  int unsigned records;  // a FLUSH gets one from each slice
+  bit traced;
+  longint unsigned record_cycle;
+  bit miss;
+  bit status_free;  // a FLUSH that may or may not have waited for a failed write
+  bit expected_valid;
+  lam_host_rsp_t expected;
+  bit responded;
+  lam_host_rsp_t actual;
+  longint unsigned present_cycle;
+  longint unsigned response_cycle;
+endclass
+
+class lam_write_job;
+  lam_trace_kind_e kind;
+  int slice;
+  line_t line;
+  longint unsigned record_cycle;
+  int unsigned attempts;
+  logic [AXI_ID_W-1:0] first_id;
+  logic [1:0] first_resp;
+  logic [1:0] final_resp;
+  bit first_user;
+  logic [DATA_W-1:0] image_data;  // memory line after the last attempt
+  bit image_poison;
+  bit done;
+endclass
+
+typedef struct {
+  int slice;
+  logic [1:0] resp;
+  logic [DATA_W-1:0] data;
+  bit poison;
+  bit contained;  // returned after its slice entered containment
+  longint unsigned cycle;
+} lam_read_result_t;
+
+typedef struct {
+  int slice;
+  logic [AXI_ID_W-1:0] id;
+  logic [1:0] resp;
+  lam_axi_w_t w;
+  logic [DATA_W-1:0] image_data;
+  bit image_poison;
+  longint unsigned cycle;
+} lam_write_result_t;
+
+typedef enum {
+  EV_RECORD,
+  EV_EXTENT
+} lam_event_kind_e;
+
+class lam_event;
+  lam_event_kind_e kind;
+  int slice;
+  longint unsigned cycle;
+  lam_trace_t rec;
+  lam_txn txn;
+  lam_write_job job;
+  bit has_read;
+  lam_read_result_t read;
+  int unsigned extent;
+  lam_extent_t value;
+endclass
+
+class lam_scoreboard;
+
+  // BUILD
+  bit combine;
+  bit half;
+  bit ecc;
+  bit cas128;
+
+  int unsigned errors;
+  int unsigned error_limit = 20;
+  int model_errors;
+  bit verbose;
+  longint unsigned cycle;
+
+  // ACCEPTED REQUESTS, IN ACCEPT ORDER PER HOST
+  lam_txn outstanding[NUM_HOSTS][$];
+  longint unsigned accept_count[NUM_HOSTS];
+  int unsigned in_use[NUM_HOSTS][NUM_SLICES];  // request-buffer entries held
+  int unsigned max_in_use[NUM_HOSTS][NUM_SLICES];
+
+  // ORDER AND OWNERSHIP STATE
+  longint unsigned last_index[logic [HOST_W+LINE_ADDR_W-1:0]];
+  longint unsigned last_response[logic [HOST_W+LINE_ADDR_W-1:0]];
+  logic [SEQ_W-1:0] last_seq[line_t];
+  int unsigned owner_writes[line_t];  // WRITE miss or poison rewrite not yet answered
+
+  // MEMORY TRAFFIC NOT YET MATCHED TO RECORDS
+  lam_read_result_t reads[line_t][$];
+  lam_write_job write_jobs[line_t][$];
+  lam_write_result_t write_results[line_t][$];
+  bit contained[NUM_SLICES];
+  longint unsigned failed_writebacks[NUM_SLICES][$];  // cycles of failed writeback attempts
+
+  // REPLAY THROUGH THE REFERENCE MODEL, IN TRACE ORDER
+  lam_event replay[$];
+
+  // MEASUREMENTS
+  longint unsigned op_records[NUM_SLICES];
+  longint unsigned all_records[NUM_SLICES];
+  longint unsigned kind_records[NUM_SLICES][8];
+  longint unsigned status_records[NUM_SLICES][8];
+  longint unsigned hit_records[NUM_SLICES];
+  longint unsigned miss_records[NUM_SLICES];
+  longint unsigned read_errors[NUM_SLICES];
+  longint unsigned write_miss_errors[NUM_SLICES];
+  longint unsigned writeback_errors[NUM_SLICES];
+  longint unsigned responses;
+  longint unsigned checked;
+  longint unsigned last_latency[NUM_HOSTS];
+  bit last_miss[NUM_HOSTS];
+  longint unsigned max_hit_latency;
+  longint unsigned hit_responses;
+  longint unsigned line_latency[line_t];  // longest, accept to response valid
+
+  function new(bit combine, bit half, bit ecc, bit cas128);
+    this.combine = combine;
+    this.half = half;
+    this.ecc = ecc;
+    this.cas128 = cas128;
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    $error("[%0d] %s", cycle, message);
+    if (errors >= error_limit) $fatal(1, "too many errors");
+  endfunction
+
+  function bit status_is_error(lam_status_e status);
+    return status inside {ST_DECODE_ERR, ST_ACCESS_ERR, ST_REQUEST_ERR};
+  endfunction
+
+  function logic [HOST_W+LINE_ADDR_W-1:0] host_line(int unsigned host, line_t line);
+    return {HOST_W'(host), line};
+  endfunction
+
+  // HOST PORTS
+  function void accept(int unsigned host, lam_host_req_t req, longint unsigned cycle);
+    lam_txn txn = new();
+    txn.host = host;
+    txn.req = req;
+    txn.index = accept_count[host]++;
+    txn.accept_cycle = cycle;
+    outstanding[host].push_back(txn);
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (req.op != OP_FLUSH && s != slice_of(line_of(req.addr))) continue;
+      in_use[host][s]++;
+      if (in_use[host][s] > max_in_use[host][s]) max_in_use[host][s] = in_use[host][s];
+      if (in_use[host][s] == HOST_CAP + 1)
+        fail($sformatf("host %0d holds %0d requests in slice %0d, above its cap of %0d", host, in_use[host][s], s,
+                       HOST_CAP));
+    end
+    if (verbose)
+      $display("[%0d] accept host %0d tag %0d %s.%s addr 0x%0h poison %b mask 0x%h data 0x%h", cycle, host, req.tag,
+               req.op.name(), req.etype.name(), req.addr, req.poison, req.mask, req.data);
+  endfunction
+
+  function void response(int unsigned host, lam_host_rsp_t rsp, longint unsigned present_cycle,
+                         longint unsigned cycle);
+    lam_txn txn;
+    for (int i = 0; i < outstanding[host].size(); i++) begin
+      if (!outstanding[host][i].responded && outstanding[host][i].req.tag == rsp.tag) begin
+        txn = outstanding[host][i];
+        break;
+      end
+    end
+    if (txn == null) begin
+      fail($sformatf("host %0d: response with tag %0d and no request outstanding", host, rsp.tag));
+      return;
+    end
+    if (verbose)
+      $display("[%0d] response host %0d tag %0d %s", cycle, host, rsp.tag, rsp.status.name());
+
+    txn.responded = 1'b1;
+    txn.actual = rsp;
+    txn.present_cycle = present_cycle;
+    txn.response_cycle = cycle;
+    responses++;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (txn.req.op != OP_FLUSH && s != slice_of(line_of(txn.req.addr))) continue;
+      in_use[host][s]--;
+    end
+
+    if (!txn.traced) fail($sformatf("host %0d tag %0d: response before the request's trace record", host, rsp.tag));
+    else if (txn.record_cycle > present_cycle)
+      fail($sformatf("host %0d tag %0d: response valid at %0d, its trace record only at %0d", host, rsp.tag,
+                     present_cycle, txn.record_cycle));
+
+    // one host, one line: responses in accept order
+    if (txn.req.op != OP_FLUSH && !status_is_error(rsp.status)) begin
+      logic [HOST_W+LINE_ADDR_W-1:0] key = host_line(host, line_of(txn.req.addr));
+      if (last_response.exists(key) && txn.index < last_response[key])
+        fail($sformatf("host %0d tag %0d: response overtook a later request to line 0x%0h", host, rsp.tag,
+                       line_of(txn.req.addr)));
+      else last_response[key] = txn.index;
+    end
+
+    last_latency[host] = present_cycle - txn.accept_cycle;
+    last_miss[host] = txn.miss;
+    if (txn.req.op != OP_FLUSH) begin
+      line_t line = line_of(txn.req.addr);
+      if (!line_latency.exists(line) || line_latency[line] < last_latency[host]) line_latency[line] = last_latency[host];
+    end
+    if (txn.traced && !txn.miss && txn.req.op != OP_FLUSH && !status_is_error(rsp.status)) begin
+      hit_responses++;
+      if (last_latency[host] > max_hit_latency) max_hit_latency = last_latency[host];
+    end
+    if (txn.expected_valid) compare(txn);
+  endfunction
+
+  // A poisoned line has no defined data, so the data of a poisoned response
+  // is not compared.
+  function void compare(lam_txn txn);
+    lam_host_rsp_t exp = txn.expected;
+    lam_host_rsp_t act = txn.actual;
+    string diff = "";
+
+    checked++;
+    if (txn.status_free && act.status inside {ST_OK, ST_MEM_ERR}) exp.status = act.status;
+    if (act.tag !== exp.tag) diff = {diff, $sformatf(" tag %0d, expected %0d", act.tag, exp.tag)};
+    if (act.status !== exp.status)
+      diff = {diff, $sformatf(" status %s, expected %s", act.status.name(), exp.status.name())};
+    if (act.poison !== exp.poison) diff = {diff, $sformatf(" poison %b, expected %b", act.poison, exp.poison)};
+    if (act.match !== exp.match) diff = {diff, $sformatf(" match %b, expected %b", act.match, exp.match)};
+    if (act.flags !== exp.flags) diff = {diff, $sformatf(" flags %b, expected %b", act.flags, exp.flags)};
+    if (!exp.poison) begin
+      for (int i = 0; i < DATA_W / 64; i++) begin
+        if (act.data[64*i+:64] !== exp.data[64*i+:64]) begin
+          diff = {diff, $sformatf(" data[%0d] 0x%h, expected 0x%h", i, act.data[64*i+:64], exp.data[64*i+:64])};
+          break;
+        end
+      end
+    end
+    if (diff != "")
+      fail($sformatf("host %0d tag %0d %s.%s addr 0x%0h accepted at %0d:%s", txn.host, txn.req.tag,
+                     txn.req.op.name(), txn.req.etype.name(), txn.req.addr, txn.accept_cycle, diff));
+    retire(txn);
+  endfunction
+
+  function void retire(lam_txn txn);
+    for (int i = 0; i < outstanding[txn.host].size(); i++) begin
+      if (outstanding[txn.host][i] == txn) begin
+        outstanding[txn.host].delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // TRACE PORT
+  function lam_txn find_traced(int unsigned host, logic [TAG_W-1:0] tag, bit flush);
+    for (int i = 0; i < outstanding[host].size(); i++) begin
+      lam_txn txn = outstanding[host][i];
+      if (txn.req.tag != tag || txn.traced) continue;
+      if (flush == (txn.req.op == OP_FLUSH)) return txn;
+    end
+    return null;
+  endfunction
+
+  function lam_write_job add_write_job(int slice, lam_trace_kind_e kind, line_t line);
+    lam_write_job job = new();
+    job.kind = kind;
+    job.slice = slice;
+    job.line = line;
+    job.record_cycle = cycle;
+    write_jobs[line].push_back(job);
+    match_writes(line);
+    return job;
+  endfunction
+
+  function void trace(int slice, lam_trace_t rec, longint unsigned cycle);
+    lam_event ev = new();
+    ev.kind = EV_RECORD;
+    ev.slice = slice;
+    ev.cycle = cycle;
+    ev.rec = rec;
+    all_records[slice]++;
+    kind_records[slice][rec.kind]++;
+
+    if (verbose)
+      $display("[%0d] trace %0d %s host %0d tag %0d %s line 0x%0h seq %0d %s miss %b poison %b", cycle, slice,
+               rec.kind.name(), rec.host, rec.tag, rec.op.name(), rec.line, rec.seq, rec.status.name(), rec.miss,
+               rec.poison);
+
+    if (rec.kind != TR_FLUSH && rec.line[0] != 1'(slice))
+      fail($sformatf("trace %0d: line 0x%0h belongs to the other slice", slice, rec.line));
+
+    case (rec.kind)
+      TR_OP: begin
+        lam_txn txn = find_traced(rec.host, rec.tag, 1'b0);
+        op_records[slice]++;
+        status_records[slice][rec.status]++;
+        if (rec.miss) miss_records[slice]++;
+        else if (!status_is_error(rec.status)) hit_records[slice]++;
+        if (txn == null) begin
+          fail($sformatf("trace %0d: TR_OP for host %0d tag %0d with no request outstanding", slice, rec.host,
+                         rec.tag));
+          return;
+        end
+        txn.traced = 1'b1;
+        txn.records++;
+        txn.record_cycle = cycle;
+        txn.miss = rec.miss;
+        ev.txn = txn;
+        check_fields(slice, rec, txn);
+        if (!status_is_error(rec.status)) check_order(rec, txn);
+        if (rec.miss && rec.op == OP_WRITE) begin
+          ev.job = add_write_job(slice, TR_OP, rec.line);
+          owner_writes[rec.line]++;
+        end else if (rec.miss) begin
+          take_read(slice, rec.line, ev);
+          if (rec.op == OP_READ && ev.has_read && ev.read.resp[1]) owner_writes[rec.line]++;
+        end
+      end
+      TR_FLUSH: begin
+        lam_txn txn;
+        for (int i = 0; i < outstanding[rec.host].size(); i++) begin
+          lam_txn candidate = outstanding[rec.host][i];
+          if (candidate.req.op == OP_FLUSH && candidate.req.tag == rec.tag && !candidate.traced) begin
+            txn = candidate;
+            break;
+          end
+        end
+        if (txn == null) begin
+          fail($sformatf("trace %0d: TR_FLUSH for host %0d tag %0d with no FLUSH outstanding", slice, rec.host,
+                         rec.tag));
+          return;
+        end
+        txn.records++;
+        if (txn.records == NUM_SLICES) begin
+          txn.traced = 1'b1;
+          txn.record_cycle = cycle;
+        end
+        ev.txn = txn;
+      end
+      TR_WRITEBACK: begin
+        if (!rec.miss) fail($sformatf("trace %0d: TR_WRITEBACK of line 0x%0h with miss 0", slice, rec.line));
+        ev.job = add_write_job(slice, TR_WRITEBACK, rec.line);
+      end
+      TR_POISON_WB: begin
+        if (!rec.miss || !rec.poison)
+          fail($sformatf("trace %0d: TR_POISON_WB of line 0x%0h with miss %b poison %b", slice, rec.line, rec.miss,
+                         rec.poison));
+        ev.job = add_write_job(slice, TR_POISON_WB, rec.line);
+      end
+      TR_FOLD: begin
+        if (!combine) fail($sformatf("trace %0d: TR_FOLD in a build without accumulation", slice));
+      end
+      default: begin
+        fail($sformatf("trace %0d: record kind %0d is not defined", slice, rec.kind));
+        return;
+      end
+    endcase
+    replay.push_back(ev);
+  endfunction
+
+  function void check_fields(int slice, lam_trace_t rec, lam_txn txn);
+    if (rec.op != txn.req.op || rec.etype != txn.req.etype || rec.line != line_of(txn.req.addr))
+      fail($sformatf("trace %0d: host %0d tag %0d carries %s.%s line 0x%0h, the request was %s.%s line 0x%0h",
+                     slice, rec.host, rec.tag, rec.op.name(), rec.etype.name(), rec.line, txn.req.op.name(),
+                     txn.req.etype.name(), line_of(txn.req.addr)));
+    if (slice != slice_of(line_of(txn.req.addr)))
+      fail($sformatf("trace %0d: host %0d tag %0d served by the wrong slice", slice, rec.host, rec.tag));
+  endfunction
+
+  // Issue order per host per line, FIFO waiters by sequence number, and one
+  // owner at a time: no record while an earlier owner's write is unanswered.
+  function void check_order(lam_trace_t rec, lam_txn txn);
+    logic [HOST_W+LINE_ADDR_W-1:0] key = host_line(txn.host, rec.line);
+    logic signed [SEQ_W-1:0] step;
+
+    if (last_index.exists(key) && txn.index < last_index[key])
+      fail($sformatf("line 0x%0h: host %0d request %0d (tag %0d) took effect after its request %0d", rec.line,
+                     txn.host, txn.index, txn.req.tag, last_index[key]));
+    else last_index[key] = txn.index;
+
+    if (last_seq.exists(rec.line)) begin
+      step = rec.seq - last_seq[rec.line];
+      if (step <= 0)
+        fail($sformatf("line 0x%0h: sequence %0d served after %0d, waiters out of order", rec.line, rec.seq,
+                       last_seq[rec.line]));
+    end
+    last_seq[rec.line] = rec.seq;
+
+    if (owner_writes.exists(rec.line) && owner_writes[rec.line] > 0)
+      fail($sformatf("line 0x%0h: host %0d tag %0d took the line while an earlier owner's write was in flight",
+                     rec.line, txn.host, txn.req.tag));
+  endfunction
+
+  function void take_read(int slice, line_t line, lam_event ev);
+    if (!reads.exists(line) || reads[line].size() == 0) begin
+      fail($sformatf("trace %0d: miss record for line 0x%0h with no memory read returned", slice, line));
+      return;
+    end
+    ev.has_read = 1'b1;
+    ev.read = reads[line].pop_front();
+  endfunction
+
+  // EXTENT TABLE
+  function void extent_write(int unsigned extent, lam_extent_t value, longint unsigned cycle);
+    lam_event ev = new();
+    ev.kind = EV_EXTENT;
+    ev.cycle = cycle;
+    ev.extent = extent;
+    ev.value = value;
+    replay.push_back(ev);
+  endfunction
+
+  // MEMORY TRAFFIC
+  function void memory_read(int slice, line_t line, logic [1:0] resp, logic [DATA_W-1:0] data, bit poison,
+                            longint unsigned cycle);
+    lam_read_result_t read;
+    read.slice = slice;
+    read.resp = resp;
+    read.data = data;
+    read.poison = poison;
+    read.contained = contained[slice];
+    read.cycle = cycle;
+    if (resp[1]) read_errors[slice]++;
+    reads[line].push_back(read);
+  endfunction
+
+  function void memory_write(int slice, line_t line, logic [AXI_ID_W-1:0] id, logic [1:0] resp, lam_axi_w_t w,
+                             logic [DATA_W-1:0] image_data, bit image_poison, longint unsigned cycle);
+    lam_write_result_t write;
+    write.slice = slice;
+    write.id = id;
+    write.resp = resp;
+    write.w = w;
+    write.image_data = image_data;
+    write.image_poison = image_poison;
+    write.cycle = cycle;
+    write_results[line].push_back(write);
+    match_writes(line);
+  endfunction
+
+  // A writeback or poison rewrite that fails is sent once more from the same
+  // slot, so it takes two write responses. A WRITE miss takes one. A second
+  // failure puts the slice in containment from the next cycle on.
+  function void match_writes(line_t line);
+    while (write_jobs.exists(line) && write_jobs[line].size() > 0 && write_results.exists(line)
+           && write_results[line].size() > 0) begin
+      lam_write_job job = write_jobs[line][0];
+      lam_write_result_t write = write_results[line].pop_front();
+      check_write(job, write);
+      job.attempts++;
+      if (job.attempts == 1) begin
+        job.first_id = write.id;
+        job.first_resp = write.resp;
+        job.first_user = write.w.user;
+      end
+      job.final_resp = write.resp;
+      job.image_data = write.image_data;
+      job.image_poison = write.image_poison;
+      if (job.kind != TR_OP && write.resp[1]) begin
+        writeback_errors[job.slice]++;
+        failed_writebacks[job.slice].push_back(write.cycle);
+      end
+      if (job.kind == TR_OP && write.resp[1]) write_miss_errors[job.slice]++;
+      if (job.kind != TR_OP && job.attempts == 1 && write.resp[1]) continue;
+      if (job.kind != TR_OP && job.attempts == 2 && write.resp[1]) contained[job.slice] = 1'b1;
+      job.done = 1'b1;
+      void'(write_jobs[line].pop_front());
+      if (job.kind inside {TR_OP, TR_POISON_WB} && owner_writes[line] > 0) owner_writes[line]--;
+    end
+  endfunction
+
+  function void check_write(lam_write_job job, lam_write_result_t write);
+    if (write.slice != job.slice) fail($sformatf("line 0x%0h written by manager %0d", job.line, write.slice));
+    if (job.kind != TR_OP && !(&write.w.strb))
+      fail($sformatf("line 0x%0h: %s with strobes 0x%h", job.line, job.kind.name(), write.w.strb));
+    if (job.kind == TR_POISON_WB && !write.w.user)
+      fail($sformatf("line 0x%0h: poison rewrite with WUSER 0", job.line));
+    if (job.attempts == 1) begin
+      if (write.id != job.first_id)
+        fail($sformatf("line 0x%0h: writeback reissued with ID %0d, first sent with %0d", job.line, write.id,
+                       job.first_id));
+      if (!write.w.user) fail($sformatf("line 0x%0h: writeback reissued with WUSER 0", job.line));
+    end
+  endfunction
+
+  // REPLAY
+  function void step(longint unsigned cycle);
+    this.cycle = cycle;
+    while (replay.size() > 0) begin
+      lam_event ev = replay[0];
+      if (ev.job != null && !ev.job.done) break;
+      void'(replay.pop_front());
+      play(ev);
+    end
+    if (lam_model_error_count() != model_errors) begin
+      model_errors = lam_model_error_count();
+      fail("the reference model found the trace inconsistent (its message is above)");
+    end
+    if (cycle % 64 == 0) watchdog();
+  endfunction
+
+  function void play(lam_event ev);
+    lam_host_rsp_t rsp;
+    line_t line = ev.rec.line;
+    int flags;
+
+    if (ev.kind == EV_EXTENT) begin
+      lam_model_set_extent(int'(ev.extent), int'(ev.value.host_mask), int'(ev.value.atomics_en));
+      return;
+    end
+
+    case (ev.rec.kind)
+      TR_OP: begin
+        int mem_err = 0;
+        if (ev.has_read) begin
+          check_read(ev);
+          mem_err = ev.read.resp[1] ? 1 : ev.read.contained ? 2 : 0;
+        end
+        if (ev.job != null) mem_err = ev.job.final_resp[1];
+        lam_model_op(int'(ev.txn.host), ev.txn.req, int'(ev.rec.miss), mem_err, rsp);
+        // A WRITE record may carry the response's poison (0) or the poison
+        // it writes, which the record's description allows both ways.
+        check_record(ev, (ev.job != null && rsp.status == ST_MEM_ERR) ? ST_OK : rsp.status,
+                     (ev.txn.req.op == OP_WRITE && ev.rec.poison == ev.txn.req.poison) ? ev.rec.poison : rsp.poison,
+                     rsp.flags);
+        expect_response(ev.txn, rsp);
+        if (ev.job != null) check_image(ev);
+      end
+      TR_FLUSH: begin
+        bit failed = flush_write_failed(ev);
+        int done = lam_model_flush(int'(ev.rec.host), ev.slice, ev.txn.req, int'(failed), rsp);
+        if (!done && !ev.txn.status_free) check_record(ev, rsp.status, 1'b0, rsp.flags);
+        if (done) expect_response(ev.txn, rsp);
+      end
+      TR_FOLD: begin
+        flags = lam_model_fold(line);
+        check_record(ev, ST_OK, ev.rec.poison, 5'(flags));
+      end
+      TR_WRITEBACK, TR_POISON_WB: begin
+        if (ev.rec.kind == TR_WRITEBACK) flags = lam_model_writeback(line, int'(ev.rec.op == OP_FLUSH), int'(ev.rec.host));
+        else lam_model_poison_wb(line);
+        if (ev.rec.kind == TR_WRITEBACK) check_record(ev, ST_OK, ev.job.first_user, 5'(flags));
+        if (ev.job.first_resp[1]) begin
+          lam_model_wb_error(line, int'(ev.job.final_resp[1]));
+          if (ev.rec.op == OP_FLUSH) flush_walk_errors.push_back({ev.slice[0], ev.rec.host, ev.rec.tag});
+        end
+        check_image(ev);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void check_record(lam_event ev, lam_status_e status, bit poison, lam_fflags_t flags);
+    string diff = "";
+    if (ev.rec.status != status) diff = {diff, $sformatf(" status %s, expected %s", ev.rec.status.name(), status.name())};
+    if (ev.rec.poison != poison) diff = {diff, $sformatf(" poison %b, expected %b", ev.rec.poison, poison)};
+    if (ev.rec.flags != flags) diff = {diff, $sformatf(" flags %b, expected %b", ev.rec.flags, flags)};
+    if (diff != "")
+      fail($sformatf("trace %0d: %s host %0d tag %0d line 0x%0h from %0d:%s", ev.slice, ev.rec.kind.name(),
+                     ev.rec.host, ev.rec.tag, ev.rec.line, ev.cycle, diff));
+  endfunction
+
+  // A FLUSH half waits for its walk's writebacks, and also for every writeback
+  // in flight when its walk ended, which the ports do not show. A failure of
+  // the second kind leaves the status of the FLUSH free.
+  logic [HOST_W+TAG_W:0] flush_walk_errors[$];
+
+  function bit flush_write_failed(lam_event ev);
+    logic [HOST_W+TAG_W:0] key = {ev.slice[0], ev.rec.host, ev.rec.tag};
+    bit failed;
+    for (int i = flush_walk_errors.size() - 1; i >= 0; i--) begin
+      if (flush_walk_errors[i] == key) begin
+        failed = 1'b1;
+        flush_walk_errors.delete(i);
+      end
+    end
+    if (!failed) begin
+      for (int i = 0; i < failed_writebacks[ev.slice].size(); i++) begin
+        if (failed_writebacks[ev.slice][i] > ev.txn.accept_cycle && failed_writebacks[ev.slice][i] <= ev.cycle)
+          ev.txn.status_free = 1'b1;
+      end
+    end
+    return failed;
+  endfunction
+
+  function void check_read(lam_event ev);
+    logic [DATA_W-1:0] model_data;
+    int model_poison;
+    lam_model_mem_read(ev.rec.line, model_data, model_poison);
+    if (model_poison == 2) return;
+    if (model_poison != int'(ev.read.poison) || (!ev.read.poison && model_data !== ev.read.data))
+      fail($sformatf("line 0x%0h: memory read returned a line that differs from the model's image in %s", ev.rec.line,
+                     model_poison != int'(ev.read.poison) ? "poison" : "data"));
+  endfunction
+
+  function void expect_response(lam_txn txn, lam_host_rsp_t rsp);
+    txn.expected = rsp;
+    txn.expected_valid = 1'b1;
+    if (txn.responded) compare(txn);
+  endfunction
+
+  function void check_image(lam_event ev);
+    logic [DATA_W-1:0] model_data;
+    int model_poison;
+    lam_model_mem_read(ev.job.line, model_data, model_poison);
+    if (model_poison == 2) return;
+    if (model_poison != int'(ev.job.image_poison) || (!ev.job.image_poison && model_data !== ev.job.image_data))
+      fail($sformatf("line 0x%0h: memory after the %s write (response %0d) differs from the model in %s", ev.job.line,
+                     ev.rec.kind.name(), ev.job.final_resp,
+                     model_poison != int'(ev.job.image_poison) ? "poison" : "data"));
+  endfunction
+
+  // PROGRESS
+  function void watchdog();
+    foreach (outstanding[h]) begin
+      for (int i = 0; i < outstanding[h].size(); i++) begin
+        lam_txn txn = outstanding[h][i];
+        if (txn.responded) continue;
+        if (cycle - txn.accept_cycle > WATCHDOG_CYCLES)
+          $fatal(1, "[%0d] watchdog: host %0d tag %0d %s addr 0x%0h accepted at %0d has no response", cycle, h,
+                 txn.req.tag, txn.req.op.name(), txn.req.addr, txn.accept_cycle);
+        break;
+      end
+    end
+    if (replay.size() > 0 && cycle - replay[0].cycle > WATCHDOG_CYCLES)
+      $fatal(1, "[%0d] watchdog: %s record of line 0x%0h from %0d still waits for its write response", cycle,
+             replay[0].rec.kind.name(), replay[0].rec.line, replay[0].cycle);
+  endfunction
+
+  function int unsigned pending();
+    int unsigned count = replay.size();
+    foreach (outstanding[h]) count += outstanding[h].size();
+    return count;
+  endfunction
+
+  function void clear_counts();
+    foreach (op_records[s]) begin
+      op_records[s] = 0;
+      all_records[s] = 0;
+      hit_records[s] = 0;
+      miss_records[s] = 0;
+      read_errors[s] = 0;
+      write_miss_errors[s] = 0;
+      writeback_errors[s] = 0;
+      for (int i = 0; i < 8; i++) begin
+        kind_records[s][i] = 0;
+        status_records[s][i] = 0;
+      end
+    end
+  endfunction
+
+  // END OF TEST
+  function void final_check();
+    foreach (outstanding[h]) begin
+      for (int i = 0; i < outstanding[h].size(); i++) begin
+        lam_txn txn = outstanding[h][i];
+        fail($sformatf("host %0d tag %0d %s addr 0x%0h accepted at %0d: %s", h, txn.req.tag, txn.req.op.name(),
+                       txn.req.addr, txn.accept_cycle,
+                       !txn.responded ? "no response" : !txn.traced ? "no trace record" : "not replayed"));
+      end
+    end
+    foreach (replay[i])
+      fail($sformatf("%s record of line 0x%0h from %0d never replayed", replay[i].rec.kind.name(), replay[i].rec.line,
+                     replay[i].cycle));
+    foreach (reads[line]) begin
+      if (reads[line].size() > 0)
+        fail($sformatf("line 0x%0h: %0d memory reads with no miss record", line, reads[line].size()));
+    end
+    foreach (write_results[line]) begin
+      if (write_results[line].size() > 0)
+        fail($sformatf("line 0x%0h: %0d memory writes with no record", line, write_results[line].size()));
+    end
+    foreach (write_jobs[line]) begin
+      if (write_jobs[line].size() > 0)
+        fail($sformatf("line 0x%0h: %s record with its memory write missing", line, write_jobs[line][0].kind.name()));
+    end
+  endfunction
+
+  // Everything in flight is dropped, and the model restarts. The environment
+  // loads the memory image into it again.
+  function void reset();
+    foreach (outstanding[h]) outstanding[h].delete();
+    foreach (in_use[h, s]) in_use[h][s] = 0;
+    last_index.delete();
+    last_response.delete();
+    last_seq.delete();
+    owner_writes.delete();
+    reads.delete();
+    write_jobs.delete();
+    write_results.delete();
+    replay.delete();
+    flush_walk_errors.delete();
+    foreach (contained[s]) begin
+      contained[s] = 1'b0;
+      failed_writebacks[s].delete();
+    end
+    lam_model_reset(int'(combine), int'(half), int'(ecc), int'(cas128));
+    model_errors = 0;
+  endfunction
+
+endclass
