@@ -1,0 +1,90 @@
+# TEST LIST
+# Every test runs on the build given by BUILD. The tests in DV_RANDOM_START
+# run a second time with the engine's flops starting from random values.
+DV_TESTS := \
+  smoke read_write fetch_add random_mix tag_reuse eviction waiters \
+  issue_distance one_line_eight_hosts one_host_spacing write_to_victim set_pressure hot_line \
+  fill_error read_miss_error writeback_error \
+  partial_write_poisoned writeback_error_write_queued read_errors_back_to_back persistent_write_errors \
+  request_errors extent_revoke lock_set_full host_cap response_stall reset_traffic registers \
+  read_after_return_slot flush_racing_fold flush_racing_eviction flush_writeback_retry_eviction \
+  read_behind_eviction poison_rewrite_partial_write write_data_by_slot flush_write_data_by_slot \
+  flush_retry_ahead_of_held_write read_errors_without_write_slot writes_failing_twice write_miss_error \
+  eviction_issue_distance fp_fill_next_owner read_at_return_slot read_at_eviction_slot \
+  unlocked_line_back_to_back \
+  fetching_ops posted_ops issue_distance_fp flush \
+  target_hit_latency target_hot_line target_stream
+DV_RANDOM_START := random_mix reset_traffic
+
+DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128
+DV_BUILDS = $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),$(BUILD))
+DV_OUT := build/dv
+DV_KNOWN := dv/tests/known_issues.txt
+DV_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+DV_TIMEOUT ?= 900
+DV_SOURCES = -F rtl/build/$(1).f -F dv/tb.f dv/model/lam_model.c
+
+# RUNS
+# One result file per run, so make runs them side by side. The run passes
+# only if the simulator exits 0 and the testbench printed its PASS line.
+DV_RUNS = $(foreach b,$(DV_BUILDS),$(foreach t,$(DV_TESTS),$(DV_OUT)/$(b)/$(t).result) \
+            $(foreach t,$(DV_RANDOM_START),$(DV_OUT)/$(b)/$(t).random_start.result))
+
+.PHONY: dv-test dv-runs
+
+dv-test: sim-check
+	@rm -f $(foreach b,$(DV_BUILDS),$(DV_OUT)/$(b)/*.result)
+	@$(MAKE) --no-print-directory -k -j$(DV_JOBS) dv-runs BUILD=$(BUILD) SEED=$(SEED) || true
+	@known=$$(grep -v '^#' $(DV_KNOWN) 2>/dev/null | awk 'NF {print $$1}'); \
+	passed=0; failed=0; unlisted=0; \
+	for build in $(DV_BUILDS); do \
+	  for result in $(DV_OUT)/$$build/model_fp.result $(addprefix $(DV_OUT)/$$build/,$(addsuffix .result,$(DV_TESTS) $(addsuffix .random_start,$(DV_RANDOM_START)))); do \
+	    name=$$(basename $$result .result); \
+	    test=$${name%.random_start}; \
+	    status=$$(cut -d' ' -f1 $$result 2>/dev/null || echo MISSING); \
+	    seconds=$$(cut -s -d' ' -f2 $$result 2>/dev/null); \
+	    listed=no; for k in $$known; do [ "$$k" = "$$test" ] || [ "$$k" = "$$name" ] && listed=yes; done; \
+	    if [ "$$status" = PASS ]; then \
+	      passed=$$((passed + 1)); \
+	      note=""; [ $$listed = yes ] && note=" (listed as a known issue, now passes)"; \
+	      echo "PASS $$build $$name seed $(SEED)$${seconds:+ $${seconds}s}$$note"; \
+	    else \
+	      failed=$$((failed + 1)); \
+	      if [ $$listed = yes ]; then \
+	        echo "FAIL $$build $$name seed $(SEED)$${seconds:+ $${seconds}s} (known issue)"; \
+	      else \
+	        unlisted=$$((unlisted + 1)); \
+	        echo "FAIL $$build $$name seed $(SEED)$${seconds:+ $${seconds}s}: $(DV_OUT)/$$build/$$name.log"; \
+	      fi; \
+	    fi; \
+	    sed -n "s/^TARGET /target ($$build $$name) /p" $(DV_OUT)/$$build/$$name.log 2>/dev/null; \
+	  done; \
+	done; \
+	echo "$$((failed - unlisted)) of the failures are known issues listed in $(DV_KNOWN)"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$unlisted -eq 0 ]
+
+dv-runs: $(DV_RUNS) $(foreach b,$(DV_BUILDS),$(DV_OUT)/$(b)/model_fp.result)
+
+$(DV_OUT)/%.result:
+	@mkdir -p $(dir $@)
+	@build=$(word 1,$(subst /, ,$*)); name=$(notdir $*); test=$${name%.random_start}; \
+	start=""; \
+	if [ "$$name" != "$$test" ]; then \
+	  start='$(call SIM_RANDOM_START,$(SEED),lam_top)'; \
+	  if [ -z "$$start" ]; then echo "no random start option for the simulator" > $(DV_OUT)/$*.log; echo FAIL > $@; exit 0; fi; \
+	fi; \
+	begin=$$(date +%s); \
+	if timeout $(DV_TIMEOUT) $(SIM_RUN) $(call DV_SOURCES,$$build) $(SIM_TOP_FLAG) tb $(SIM_SEED_FLAG) $(SEED) $$start \
+	     +test=$$test +seed=$(SEED) > $(DV_OUT)/$*.log 2>&1 \
+	   && grep -q "^PASS $$test\$$" $(DV_OUT)/$*.log; then \
+	  echo "PASS $$(($$(date +%s) - begin))" > $@; \
+	else \
+	  echo "FAIL $$(($$(date +%s) - begin))" > $@; \
+	fi
+
+# The model's arithmetic against the operand tables.
+$(DV_OUT)/%/model_fp.result:
+	@mkdir -p $(dir $@)
+	@if $(MAKE) --no-print-directory -C dv/model check > $(dir $@)model_fp.log 2>&1; then \
+	  echo PASS > $@; else echo FAIL > $@; fi

@@ -1,0 +1,54 @@
+package lam_test_pkg;
+  import lam_pkg::*;
+  import lam_tb_pkg::*;
+
+  `include "lam_test_base.svh"
+  `include "lam_tests_main.svh"
+  `include "lam_tests_review.svh"
+  `include "lam_tests_errors.svh"
+  `include "lam_tests_system.svh"
+  `include "lam_tests_ops.svh"
+  `include "lam_tests_model.svh"
+  `include "lam_tests_targets.svh"
+
+  function automatic lam_test create_test(string name);
+    case (name)
+      "smoke": begin smoke_test t = new(); return t; end
+      "read_write": begin read_write_test t = new(); return t; end
+      "fetch_add": begin fetch_add_test t = new(); return t; end
+      "random_mix": begin random_mix_test t = new(); return t; end
+      "tag_reuse": begin tag_reuse_test t = new(); return t; end
+      "eviction": begin eviction_test t = new(); return t; end
+      "waiters": begin waiters_test t = new(); return t; end
+      "issue_distance": begin issue_distance_test t = new(); return t; end
+      "one_line_eight_hosts": begin one_line_eight_hosts_test t = new(); return t; end
+      "one_host_spacing": begin one_host_spacing_test t = new(); return t; end
+      "write_to_victim": begin write_to_victim_test t = new(); return t; end
+      "set_pressure": begin set_pressure_test t = new(); return t; end
+      "hot_line": begin hot_line_test t = new(); return t; end
+      "fill_error": begin fill_error_test t = new(); return t; end
+      "read_miss_error": begin read_miss_error_test t = new(); return t; end
+      "writeback_error": begin writeback_error_test t = new(); return t; end
+      "partial_write_poisoned": begin partial_write_poisoned_test t = new(); return t; end
+      "writeback_error_write_queued": begin writeback_error_write_queued_test t = new(); return t; end
+      "read_errors_back_to_back": begin read_errors_back_to_back_test t = new(); return t; end
+      "persistent_write_errors": begin persistent_write_errors_test t = new(); return t; end
+      "request_errors": begin request_errors_test t = new(); return t; end
+      "extent_revoke": begin extent_revoke_test t = new(); return t; end
+      "lock_set_full": begin lock_set_full_test t = new(); return t; end
+      "host_cap": begin host_cap_test t = new(); return t; end
+      "response_stall": begin response_stall_test t = new(); return t; end
+      "reset_traffic": begin reset_traffic_test t = new(); return t; end
+      "registers": begin registers_test t = new(); return t; end
+      "fetching_ops": begin fetching_ops_test t = new(); return t; end
+      "posted_ops": begin posted_ops_test t = new(); return t; end
+      "issue_distance_fp": begin issue_distance_fp_test t = new(); return t; end
+      "flush": begin flush_test t = new(); return t; end
+      "target_hit_latency": begin target_hit_latency_test t = new(); return t; end
+      "target_hot_line": begin target_hot_line_test t = new(); return t; end
+      "target_stream": begin target_stream_test t = new(); return t; end
+      default: return create_model_test(name);
+    endcase
+  endfunction
+
+endpackage
