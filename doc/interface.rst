@@ -210,8 +210,8 @@ extent is PA[40:28].
      - 4
      - The request's own memory access got SLVERR or DECERR
 
-The checks are made in the order of the table, and the first failing one
-gives the status. A request with any error status has no effect on the cache,
+The checks are made in the order decode, request, access, and the first
+failing one gives the status. A request with any error status has no effect on the cache,
 memory or sticky flags, and its response has data, poison, match and flags
 zero. Codes 5 to 7 are never returned.
 
@@ -854,7 +854,8 @@ Each slice emits one record per data-pipeline slot, at most one per cycle.
      - The slot's data came from or went to memory
    * - ``poison``
      - [5]
-     - Response poison, or the poison written to memory
+     - The response's poison bit. For a WRITE with miss 1, the poison sent
+       to memory (WUSER)
    * - ``flags``
      - [4:0]
      - See below
