@@ -12,6 +12,7 @@
 ../rtl/chk/lam_rbuf_chk.sv
 ../rtl/chk/lam_resp_chk.sv
 ../rtl/chk/lam_sarb_chk.sv
+../rtl/chk/lam_secded_chk.sv
 ../rtl/chk/lam_slice_chk.sv
 ../rtl/chk/lam_top_chk.sv
 ../rtl/chk/lam_xtbl_chk.sv

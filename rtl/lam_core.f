@@ -25,6 +25,9 @@ slice/lam_mreq.sv
 slice/lam_resp.sv
 // slice: core (slice designer)
 slice/lam_lcache_pkg.sv
+slice/lam_secded_pkg.sv
+slice/lam_secded_enc.sv
+slice/lam_secded_dec.sv
 slice/lam_lock_mfifo.sv
 slice/lam_rbuf.sv
 slice/lam_lock.sv

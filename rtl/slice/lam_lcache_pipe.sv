@@ -2,7 +2,9 @@
 module lam_lcache_pipe
   import lam_pkg::*;
   import lam_lcache_pkg::*;
+  import lam_secded_pkg::*;
 #(
+    parameter bit LAM_ECC = 1'b1,
     parameter int unsigned LAM_CACHE_LINES = 256
 ) (
     input logic clk,
@@ -48,6 +50,10 @@ module lam_lcache_pipe
     output lam_tag_flags_t pipe_tag_flags,
     input  lam_fflags_t    tag_pipe_flags,
 
+    // uncorrectable ECC error, from D3
+    output logic                   pipe_tag_poison_valid,
+    output logic [CACHE_IDX_W-1:0] pipe_tag_poison_entry,
+
     // write data and write responses
     output logic          lcache_mreq_wr_data_valid,
     output lam_mwr_data_t lcache_mreq_wr_data,
@@ -74,7 +80,13 @@ module lam_lcache_pipe
     output logic        pipe_evt_writeback,
     output logic        pipe_evt_fold,
     output logic        pipe_fflags_valid,
-    output lam_fflags_t pipe_fflags
+    output lam_fflags_t pipe_fflags,
+
+    // ECC errors
+    output logic         pipe_evt_ecc_corr,
+    output logic         pipe_evt_ecc_uncorr,
+    output logic         pipe_csr_err_valid,
+    output lam_err_rec_t pipe_csr_err
 );
 
   localparam int unsigned LINES = LAM_CACHE_LINES;
@@ -84,6 +96,11 @@ module lam_lcache_pipe
   localparam int unsigned D2 = 2;
   localparam int unsigned D6 = 6;
   localparam int unsigned D7 = 7;
+
+  // Lanes, then the touched mask, each with its own check bits
+  localparam int unsigned ECC_WORDS = NUM_LANES + 1;
+  localparam int unsigned CHECK_BITS = LAM_ECC ? ECC_WORDS * SECDED_CHECK_W : 0;
+  localparam int unsigned RAM_BITS = CLINE_BITS + CHECK_BITS;
 
   // Request fields carried from D2 to D7
   typedef struct packed {
@@ -121,6 +138,7 @@ module lam_lcache_pipe
   logic          [    DATA_W-1:0] data_d1_q;
   logic          [    DATA_W-1:0] data_d2_q;
   lam_payload_t                   payload;
+  lam_slot_t                      slot_d2_out;
 
   assign payload = rbuf_pipe_rd_payload;
 
@@ -141,7 +159,10 @@ module lam_lcache_pipe
       slot_q[2] <= slot_q[1];
       data_d2_q <= data_d1_q;
     end
-    for (int stage = 3; stage < LAST_STAGE; stage++) begin
+    if (valid_q[D2]) begin
+      slot_q[3] <= slot_d2_out;
+    end
+    for (int stage = 4; stage < LAST_STAGE; stage++) begin
       if (valid_q[stage-1]) begin
         slot_q[stage] <= slot_q[stage-1];
       end
@@ -174,7 +195,8 @@ module lam_lcache_pipe
   end
 
   // D1: RAM READS
-  logic [CLINE_BITS-1:0] cache_read_data;
+  logic [RAM_BITS-1:0] ram_read_word;
+  logic [RAM_BITS-1:0] ram_write_word;
   logic cache_write;
   logic [ENTRY_W-1:0] cache_write_entry;
   lam_cline_t line_d7_q;
@@ -184,15 +206,15 @@ module lam_lcache_pipe
 
   lam_ram_1r1w #(
       .WORDS(LINES),
-      .BITS (CLINE_BITS)
+      .BITS (RAM_BITS)
   ) data_ram (
       .clk          (clk),
       .read_enable  (valid_q[1] && slot_q[1].reads_entry),
       .read_address (slot_q[1].entry[ENTRY_W-1:0]),
-      .read_data    (cache_read_data),
+      .read_data    (ram_read_word),
       .write_enable (cache_write),
       .write_address(cache_write_entry),
-      .write_data   (line_d7_q)
+      .write_data   (ram_write_word)
   );
 
   // D2: FORWARDING
@@ -202,9 +224,9 @@ module lam_lcache_pipe
   logic d8_valid_q;
   logic [CACHE_IDX_W-1:0] d8_entry_q;
   lam_cline_t d8_line_q;
+  lam_cline_t ram_line;
   lam_cline_t entry_line;
   lam_cline_t operand;
-
 
   logic [LAST_STAGE-1:3] producer;
   logic d8_producer;
@@ -232,7 +254,7 @@ module lam_lcache_pipe
     end else if (d8_producer) begin
       entry_line = d8_line_q;
     end else begin
-      entry_line = lam_cline_t'(cache_read_data);
+      entry_line = ram_line;
     end
   end
 
@@ -245,9 +267,147 @@ module lam_lcache_pipe
     end
   end
 
+  // D2: ECC CHECK
+  // Only a line read from the RAM is checked, since a forwarded line never
+  // left the pipeline. The corrected line reaches the RAM again with the
+  // slot's own write at D7, which every slot that reads its entry makes,
+  // except an eviction slot whose line leaves the cache.
+  logic ram_used;
+  logic ram_corrected;
+  logic ram_uncorrectable;
+  logic line_poison_d2;  // the slot's line has an uncorrectable error
+  logic line_poison_d3;
+
+  assign ram_used = valid_q[D2] && slot_q[D2].reads_entry && (producer == '0) && !d8_producer;
+
+  if (LAM_ECC) begin : gen_ecc
+    lam_cline_t read_line;
+    logic [ECC_WORDS-1:0][SECDED_CHECK_W-1:0] read_check;
+    logic [ECC_WORDS-1:0][SECDED_CHECK_W-1:0] write_check;
+    logic [ECC_WORDS-1:0] word_corrected;
+    logic [ECC_WORDS-1:0] word_uncorrectable;
+    logic [LAST_STAGE-1:3] poison_q;
+    logic d8_poison_q;
+    logic forward_poison;
+    logic keeps_poison;
+
+    // CHECK AND CORRECT
+    assign {read_check, read_line} = ram_read_word;
+
+    lam_secded_dec #(
+        .WORDS (NUM_LANES),
+        .WORD_W(LANE_W)
+    ) lane_dec (
+        .data          (read_line.data),
+        .check         (read_check[NUM_LANES-1:0]),
+        .corrected_data(ram_line.data),
+        .corrected     (word_corrected[NUM_LANES-1:0]),
+        .uncorrectable (word_uncorrectable[NUM_LANES-1:0])
+    );
+
+    lam_secded_dec #(
+        .WORDS (1),
+        .WORD_W(ACC_ELEMS)
+    ) touched_dec (
+        .data          (read_line.touched),
+        .check         (read_check[NUM_LANES]),
+        .corrected_data(ram_line.touched),
+        .corrected     (word_corrected[NUM_LANES]),
+        .uncorrectable (word_uncorrectable[NUM_LANES])
+    );
+
+    assign ram_corrected = |word_corrected;
+    assign ram_uncorrectable = |word_uncorrectable;
+
+    // ENCODE AT D7
+    lam_secded_enc #(
+        .WORDS (NUM_LANES),
+        .WORD_W(LANE_W)
+    ) lane_enc (
+        .data (line_d7_q.data),
+        .check(write_check[NUM_LANES-1:0])
+    );
+
+    lam_secded_enc #(
+        .WORDS (1),
+        .WORD_W(ACC_ELEMS)
+    ) touched_enc (
+        .data (line_d7_q.touched),
+        .check(write_check[NUM_LANES])
+    );
+
+    assign ram_write_word = {write_check, line_d7_q};
+
+    // POISON MARK
+    // The tag shows the poison only from D3 on, while slots on the entry
+    // issued before then already have their state. The mark therefore goes
+    // along with the line to D8 and reaches them by forwarding. A full WRITE
+    // replaces the line, so its own poison bit decides.
+    always_comb begin
+      if (producer[3]) begin
+        forward_poison = poison_q[3];
+      end else if (producer[4]) begin
+        forward_poison = poison_q[4];
+      end else if (producer[5]) begin
+        forward_poison = poison_q[5];
+      end else if (producer[6]) begin
+        forward_poison = poison_q[6];
+      end else if (producer[7]) begin
+        forward_poison = poison_q[7];
+      end else if (d8_producer) begin
+        forward_poison = d8_poison_q;
+      end else begin
+        forward_poison = ram_uncorrectable;
+      end
+    end
+
+    assign line_poison_d2 = slot_q[D2].reads_entry && forward_poison;
+    assign keeps_poison = !((slot_q[D2].kind == SLOT_OP) && (slot_q[D2].req_kind.cls == CL_WRITE)
+        && slot_q[D2].req_kind.full);
+
+    always_ff @(posedge clk) begin
+      if (valid_q[D2]) begin
+        poison_q[3] <= line_poison_d2 && keeps_poison;
+      end
+      for (int stage = 4; stage < LAST_STAGE; stage++) begin
+        if (valid_q[stage-1]) begin
+          poison_q[stage] <= poison_q[stage-1];
+        end
+      end
+      if (cache_write) begin
+        d8_poison_q <= poison_q[D7];
+      end
+    end
+
+    assign line_poison_d3 = poison_q[3];
+
+  end else begin : gen_no_ecc
+    assign ram_line = lam_cline_t'(ram_read_word);
+    assign ram_write_word = line_d7_q;
+    assign ram_corrected = 1'b0;
+    assign ram_uncorrectable = 1'b0;
+    assign line_poison_d2 = 1'b0;
+    assign line_poison_d3 = 1'b0;
+  end
+
+  // The slot's response and writeback carry the poison.
+  always_comb begin
+    slot_d2_out = slot_q[D2];
+    slot_d2_out.poison = slot_q[D2].poison || line_poison_d2;
+  end
+
   // D2: ALU CONTROL
   lam_alu_ctl_t ctl;
   logic [DATA_W-1:0] alu_data;
+  logic fold;
+  logic stops_on_poison;  // an update or fold that a poisoned line skips
+  logic poison_override;
+
+  assign fold = slot_q[D2].fold && !slot_q[D2].poison;
+  assign stops_on_poison = ((slot_q[D2].kind == SLOT_OP)
+      && (slot_q[D2].req_kind.cls inside {CL_FETCH, CL_POSTED}))
+      || (slot_q[D2].kind inside {SLOT_FOLD, SLOT_EVICT});
+  assign poison_override = line_poison_d2 && stops_on_poison;
 
   always_comb begin
     ctl = '{
@@ -276,15 +436,23 @@ module lam_lcache_pipe
         ctl.mask = '1;
       end
       SLOT_FOLD, SLOT_EVICT: begin
-        ctl.op = slot_q[D2].fold ? OP_FADD_P : OP_READ;
+        ctl.op = fold ? OP_FADD_P : OP_READ;
         ctl.etype = acc_etype(slot_q[D2].fmt);
         ctl.mask = '1;
-        ctl.acc = slot_q[D2].fold;
-        ctl.fold = slot_q[D2].fold;
-        ctl.combine = slot_q[D2].fold;
+        ctl.acc = fold;
+        ctl.fold = fold;
+        ctl.combine = fold;
       end
       default: ctl.op = OP_READ;
     endcase
+
+    // The ECC poison settles late in the cycle, so it is applied last.
+    if (poison_override) begin
+      ctl.op = OP_READ;
+      ctl.acc = 1'b0;
+      ctl.fold = 1'b0;
+      ctl.combine = 1'b0;
+    end
   end
 
   // D3 INPUT REGISTER
@@ -301,6 +469,68 @@ module lam_lcache_pipe
       pipe_alu_ctl_d3  <= ctl;
       pipe_alu_line_d3 <= operand;
       pipe_alu_data_d3 <= alu_data;
+    end
+  end
+
+  // D3: ECC ERRORS
+  // The youngest slot on the entry with the poison mark marks the tag, so
+  // that the mark never lands on a state that a later slot has already set
+  // at D0. A slot issuing on the entry in this cycle takes the mark by
+  // forwarding, and the tag gives its own update precedence. An eviction
+  // slot leaves the tag alone, because the entry already holds the new line.
+  logic ecc_corr_q;
+  logic ecc_uncorr_q;
+  logic younger_slot;
+  logic [LINE_ADDR_W-1:0] ecc_line;
+  logic [HOST_W-1:0] ecc_host;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_corr_q   <= 1'b0;
+      ecc_uncorr_q <= 1'b0;
+    end else begin
+      ecc_corr_q   <= ram_used && ram_corrected && !ram_uncorrectable;
+      ecc_uncorr_q <= ram_used && ram_uncorrectable;
+    end
+  end
+
+  always_comb begin
+    younger_slot = 1'b0;
+    for (int stage = 1; stage < 3; stage++) begin
+      if (valid_q[stage] && (slot_q[stage].reads_entry || slot_q[stage].writes_entry)
+          && (slot_q[stage].entry == slot_q[3].entry)) begin
+        younger_slot = 1'b1;
+      end
+    end
+  end
+
+  assign pipe_tag_poison_valid = valid_q[3] && line_poison_d3 && (slot_q[3].kind != SLOT_EVICT)
+      && !younger_slot;
+  assign pipe_tag_poison_entry = slot_q[3].entry;
+
+  // An eviction slot has no request, so its victim line and host 0 are logged.
+  assign ecc_line = (slot_q[3].kind == SLOT_EVICT) ? slot_q[3].line : info_q[3].line;
+  assign ecc_host = (slot_q[3].kind == SLOT_EVICT) ? '0 : info_q[3].host;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_evt_ecc_corr   <= 1'b0;
+      pipe_evt_ecc_uncorr <= 1'b0;
+      pipe_csr_err_valid  <= 1'b0;
+    end else begin
+      pipe_evt_ecc_corr   <= ecc_corr_q;
+      pipe_evt_ecc_uncorr <= ecc_uncorr_q;
+      pipe_csr_err_valid  <= ecc_corr_q || ecc_uncorr_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ecc_corr_q || ecc_uncorr_q) begin
+      pipe_csr_err <= '{
+          cls: ecc_uncorr_q ? ERR_ECC_UNCORR : ERR_ECC_CORR,
+          host: ecc_host,
+          addr: ADDR_W'({ecc_line, LINE_OFFSET_W'(0)})
+      };
     end
   end
 

@@ -42,6 +42,10 @@ module lam_lcache_tag
     input  lam_tag_flags_t pipe_tag_flags,
     output lam_fflags_t    tag_pipe_flags,
 
+    // uncorrectable ECC error at D3
+    input logic                   pipe_tag_poison_valid,
+    input logic [CACHE_IDX_W-1:0] pipe_tag_poison_entry,
+
     // lock released
     input logic                   lock_tag_unpin_valid,
     input logic [CACHE_IDX_W-1:0] lock_tag_unpin_entry
@@ -128,6 +132,7 @@ module lam_lcache_tag
       issue_tag_evict_entry[CACHE_IDX_W-1:ENTRY_W],
       lock_tag_unpin_entry[CACHE_IDX_W-1:ENTRY_W],
       pipe_tag_flags.entry[CACHE_IDX_W-1:ENTRY_W],
+      pipe_tag_poison_entry[CACHE_IDX_W-1:ENTRY_W],
       issue_tag_update.entry[CACHE_IDX_W-1:ENTRY_W]
     };
   end
@@ -224,6 +229,26 @@ module lam_lcache_tag
   assign unpin_entry = lock_tag_unpin_entry[ENTRY_W-1:0];
   assign pin_set = pin_entry[ENTRY_W-1:CACHE_WAY_W];
 
+  // ECC POISON
+  // An uncorrectable error poisons the entry, and a plain or accumulating
+  // line becomes Dirty so that its eviction writes the poison to memory.
+  // Issue's own update of the entry in the same cycle comes from a later
+  // slot and wins. A clean victim taken in this cycle is dropped, error and
+  // all, since memory holds its data.
+  logic [ENTRY_W-1:0] ecc_entry;
+  logic ecc_victim;
+  logic ecc_poison;
+  logic ecc_dirty;
+
+  assign ecc_entry = pipe_tag_poison_entry[ENTRY_W-1:0];
+  assign ecc_victim = miss_tag_grant_valid && (victim_entry == ecc_entry);
+  assign ecc_poison = pipe_tag_poison_valid
+      && (state_q[ecc_entry] inside {CS_CLEAN, CS_DIRTY, CS_ACCUM, CS_FOLDING, CS_EVICTING})
+      && !(issue_tag_update_valid && (update_entry == ecc_entry))
+      && !(ecc_victim && !miss_tag_grant_evict);
+  assign ecc_dirty = ecc_poison && !ecc_victim
+      && (state_q[ecc_entry] inside {CS_CLEAN, CS_DIRTY, CS_ACCUM});
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= '{default: CS_INVALID};
@@ -249,6 +274,13 @@ module lam_lcache_tag
         state_q[update_entry] <= issue_tag_update.state;
         fmt_q[update_entry] <= issue_tag_update.fmt;
         poison_q[update_entry] <= issue_tag_update.poison;
+      end
+      if (ecc_poison) begin
+        poison_q[ecc_entry] <= 1'b1;
+      end
+      if (ecc_dirty) begin
+        state_q[ecc_entry] <= CS_DIRTY;
+        fmt_q[ecc_entry]   <= ACC_NONE;
       end
       if (pipe_tag_flags_valid) begin
         flags_q[flags_entry] <= (pipe_tag_flags.clear ? '0 : flags_q[flags_entry])

@@ -5,11 +5,7 @@ module lam_slice
 #(
     parameter bit LAM_COMBINE = 1'b1,
     parameter bit LAM_HALF = 1'b1,
-    // SECDED on the cache RAM is not built, so this option changes nothing
-    // in the slice yet.
-    /* verilator lint_off UNUSEDPARAM */
     parameter bit LAM_ECC = 1'b1,
-    /* verilator lint_on UNUSEDPARAM */
     parameter bit LAM_CAS128 = 1'b1,
     parameter int unsigned LAM_CACHE_LINES = 256,
     parameter int unsigned SLICE_ID = 0
@@ -166,6 +162,8 @@ module lam_slice
   logic                                               pipe_tag_flags_valid;
   lam_tag_flags_t                                     pipe_tag_flags;
   lam_fflags_t                                        tag_pipe_flags;
+  logic                                               pipe_tag_poison_valid;
+  logic            [CACHE_IDX_W-1:0]                  pipe_tag_poison_entry;
 
   // MISS STAGE
   logic                                               miss_issue_ready_valid;
@@ -211,6 +209,10 @@ module lam_slice
   logic                                               pipe_evt_fold;
   logic                                               pipe_fflags_valid;
   lam_fflags_t                                        pipe_fflags;
+  logic                                               pipe_evt_ecc_corr;
+  logic                                               pipe_evt_ecc_uncorr;
+  logic                                               pipe_csr_err_valid;
+  lam_err_rec_t                                       pipe_csr_err;
 
   // MEMORY MANAGER
   logic                                               lcache_mreq_rd_valid;
@@ -396,6 +398,8 @@ module lam_slice
       .pipe_tag_flags_valid  (pipe_tag_flags_valid),
       .pipe_tag_flags        (pipe_tag_flags),
       .tag_pipe_flags        (tag_pipe_flags),
+      .pipe_tag_poison_valid (pipe_tag_poison_valid),
+      .pipe_tag_poison_entry (pipe_tag_poison_entry),
       .lock_tag_unpin_valid  (lock_tag_unpin_valid),
       .lock_tag_unpin_entry  (lock_tag_unpin_entry)
   );
@@ -499,6 +503,7 @@ module lam_slice
 
   // DATA PIPELINE
   lam_lcache_pipe #(
+      .LAM_ECC        (LAM_ECC),
       .LAM_CACHE_LINES(LAM_CACHE_LINES)
   ) u_pipe (
       .clk                      (clk),
@@ -533,6 +538,8 @@ module lam_slice
       .pipe_tag_flags_valid     (pipe_tag_flags_valid),
       .pipe_tag_flags           (pipe_tag_flags),
       .tag_pipe_flags           (tag_pipe_flags),
+      .pipe_tag_poison_valid    (pipe_tag_poison_valid),
+      .pipe_tag_poison_entry    (pipe_tag_poison_entry),
       .lcache_mreq_wr_data_valid(lcache_mreq_wr_data_valid),
       .lcache_mreq_wr_data      (lcache_mreq_wr_data),
       .mreq_lcache_wr_done_valid(mreq_lcache_wr_done_valid),
@@ -552,7 +559,11 @@ module lam_slice
       .pipe_evt_writeback       (pipe_evt_writeback),
       .pipe_evt_fold            (pipe_evt_fold),
       .pipe_fflags_valid        (pipe_fflags_valid),
-      .pipe_fflags              (pipe_fflags)
+      .pipe_fflags              (pipe_fflags),
+      .pipe_evt_ecc_corr        (pipe_evt_ecc_corr),
+      .pipe_evt_ecc_uncorr      (pipe_evt_ecc_uncorr),
+      .pipe_csr_err_valid       (pipe_csr_err_valid),
+      .pipe_csr_err             (pipe_csr_err)
   );
 
   // ALU
@@ -657,6 +668,8 @@ module lam_slice
     evt.fold = pipe_evt_fold;
     evt.lock_full = intake_evt_lock_full;
     evt.set_hold = miss_evt_set_hold;
+    evt.ecc_corr = pipe_evt_ecc_corr;
+    evt.ecc_uncorr = pipe_evt_ecc_uncorr;
     evt.mem_read_err = mreq_evt_rd_err;
     evt.mem_write_err = mreq_evt_wr_err;
     evt.writeback_err = mreq_evt_writeback_err;
@@ -670,13 +683,15 @@ module lam_slice
       slice_csr_fflags_valid <= 1'b0;
     end else begin
       slice_csr_evt <= evt;
-      slice_csr_err_valid <= {mreq_csr_wr_err_valid, mreq_csr_rd_err_valid, 1'b0, intake_err_valid};
+      slice_csr_err_valid <= {
+        mreq_csr_wr_err_valid, mreq_csr_rd_err_valid, pipe_csr_err_valid, intake_err_valid
+      };
       slice_csr_fflags_valid <= pipe_fflags_valid || miss_fflags_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    slice_csr_err <= {mreq_csr_wr_err, mreq_csr_rd_err, lam_err_rec_t'('0), intake_err};
+    slice_csr_err <= {mreq_csr_wr_err, mreq_csr_rd_err, pipe_csr_err, intake_err};
     slice_csr_fflags <= (pipe_fflags_valid ? pipe_fflags : '0) | (miss_fflags_valid ? miss_fflags : '0);
   end
 
