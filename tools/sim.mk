@@ -2,7 +2,8 @@
 # The testbench make include runs its tests through these variables, so that
 # only this file names the simulator.
 SIM := poppy
-SIM_RUN = $(SIM) sim
+# One thread a run, since make runs the tests side by side.
+SIM_RUN = $(SIM) sim --threads 1 --build-threads 1
 SIM_TOP_FLAG := --top
 SIM_SEED_FLAG := --seed
 SIM_DEFINE_FLAG := +define+
