@@ -11,10 +11,16 @@ DV_TESTS := \
   read_behind_eviction poison_rewrite_partial_write write_data_by_slot flush_write_data_by_slot \
   flush_retry_ahead_of_held_write read_errors_without_write_slot writes_failing_twice write_miss_error \
   eviction_issue_distance fp_fill_next_owner read_at_return_slot read_at_eviction_slot \
-  unlocked_line_back_to_back \
-  fetching_ops posted_ops issue_distance_fp flush \
-  target_hit_latency target_hot_line target_stream
+  unlocked_line_back_to_back hits_back_to_back \
+  fetching_ops posted_ops issue_distance_fp flush ecc_single_bit ecc_double_bit \
+  target_hit_latency target_hot_line target_stream target_accuracy posted_stream
 DV_RANDOM_START := random_mix reset_traffic
+
+# With BUILD=all the default build runs every test and the random starts,
+# and the other builds run only the tests that their options change, which
+# keeps the whole run near ten minutes.
+DV_OPTION_TESTS := smoke random_mix fetching_ops posted_ops request_errors issue_distance_fp reset_traffic \
+  registers target_accuracy
 
 DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128
 DV_BUILDS = $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),$(BUILD))
@@ -27,8 +33,11 @@ DV_SOURCES = -F rtl/build/$(1).f -F dv/tb.f dv/model/lam_model.c
 # RUNS
 # One result file per run, so make runs them side by side. The run passes
 # only if the simulator exits 0 and the testbench printed its PASS line.
-DV_RUNS = $(foreach b,$(DV_BUILDS),$(foreach t,$(DV_TESTS),$(DV_OUT)/$(b)/$(t).result) \
-            $(foreach t,$(DV_RANDOM_START),$(DV_OUT)/$(b)/$(t).random_start.result))
+DV_FULL = $(or $(filter-out all,$(BUILD)),$(filter default,$(1)))
+DV_BUILD_TESTS = $(if $(call DV_FULL,$(1)),$(DV_TESTS),$(DV_OPTION_TESTS))
+DV_BUILD_STARTS = $(if $(call DV_FULL,$(1)),$(addsuffix .random_start,$(DV_RANDOM_START)))
+DV_RUNS = $(DV_OUT)/$(firstword $(DV_BUILDS))/model_fp.result \
+  $(foreach b,$(DV_BUILDS),$(patsubst %,$(DV_OUT)/$(b)/%.result,$(call DV_BUILD_TESTS,$(b)) $(call DV_BUILD_STARTS,$(b))))
 
 .PHONY: dv-test dv-runs
 
@@ -37,34 +46,33 @@ dv-test: sim-check
 	@$(MAKE) --no-print-directory -k -j$(DV_JOBS) dv-runs BUILD=$(BUILD) SEED=$(SEED) || true
 	@known=$$(grep -v '^#' $(DV_KNOWN) 2>/dev/null | awk 'NF {print $$1}'); \
 	passed=0; failed=0; unlisted=0; \
-	for build in $(DV_BUILDS); do \
-	  for result in $(DV_OUT)/$$build/model_fp.result $(addprefix $(DV_OUT)/$$build/,$(addsuffix .result,$(DV_TESTS) $(addsuffix .random_start,$(DV_RANDOM_START)))); do \
-	    name=$$(basename $$result .result); \
-	    test=$${name%.random_start}; \
-	    status=$$(cut -d' ' -f1 $$result 2>/dev/null || echo MISSING); \
-	    seconds=$$(cut -s -d' ' -f2 $$result 2>/dev/null); \
-	    listed=no; for k in $$known; do [ "$$k" = "$$test" ] || [ "$$k" = "$$name" ] && listed=yes; done; \
-	    if [ "$$status" = PASS ]; then \
-	      passed=$$((passed + 1)); \
-	      note=""; [ $$listed = yes ] && note=" (listed as a known issue, now passes)"; \
-	      echo "PASS $$build $$name seed $(SEED)$${seconds:+ $${seconds}s}$$note"; \
+	for result in $(DV_RUNS); do \
+	  build=$$(basename $$(dirname $$result)); \
+	  name=$$(basename $$result .result); \
+	  test=$${name%.random_start}; \
+	  status=$$(cut -d' ' -f1 $$result 2>/dev/null || echo MISSING); \
+	  seconds=$$(cut -s -d' ' -f2 $$result 2>/dev/null); \
+	  listed=no; for k in $$known; do [ "$$k" = "$$test" ] || [ "$$k" = "$$name" ] && listed=yes; done; \
+	  if [ "$$status" = PASS ]; then \
+	    passed=$$((passed + 1)); \
+	    note=""; [ $$listed = yes ] && note=" (listed as a known issue, now passes)"; \
+	    echo "PASS $$build $$name seed $(SEED)$${seconds:+ $${seconds}s}$$note"; \
+	  else \
+	    failed=$$((failed + 1)); \
+	    if [ $$listed = yes ]; then \
+	      echo "FAIL $$build $$name seed $(SEED)$${seconds:+ $${seconds}s} (known issue)"; \
 	    else \
-	      failed=$$((failed + 1)); \
-	      if [ $$listed = yes ]; then \
-	        echo "FAIL $$build $$name seed $(SEED)$${seconds:+ $${seconds}s} (known issue)"; \
-	      else \
-	        unlisted=$$((unlisted + 1)); \
-	        echo "FAIL $$build $$name seed $(SEED)$${seconds:+ $${seconds}s}: $(DV_OUT)/$$build/$$name.log"; \
-	      fi; \
+	      unlisted=$$((unlisted + 1)); \
+	      echo "FAIL $$build $$name seed $(SEED)$${seconds:+ $${seconds}s}: $(DV_OUT)/$$build/$$name.log"; \
 	    fi; \
-	    sed -n "s/^TARGET /target ($$build $$name) /p" $(DV_OUT)/$$build/$$name.log 2>/dev/null; \
-	  done; \
+	  fi; \
+	  sed -n "s/^TARGET /target ($$build $$name) /p" $(DV_OUT)/$$build/$$name.log 2>/dev/null; \
 	done; \
 	echo "$$((failed - unlisted)) of the failures are known issues listed in $(DV_KNOWN)"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$unlisted -eq 0 ]
 
-dv-runs: $(DV_RUNS) $(foreach b,$(DV_BUILDS),$(DV_OUT)/$(b)/model_fp.result)
+dv-runs: $(DV_RUNS)
 
 $(DV_OUT)/%.result:
 	@mkdir -p $(dir $@)

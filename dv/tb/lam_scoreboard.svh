@@ -85,7 +85,12 @@ class lam_scoreboard;
   // ACCEPTED REQUESTS, IN ACCEPT ORDER PER HOST
   lam_txn outstanding[NUM_HOSTS][$];
   longint unsigned accept_count[NUM_HOSTS];
-  int unsigned in_use[NUM_HOSTS][NUM_SLICES];  // request-buffer entries held
+  // A host holds at most HOST_CAP entries of a slice from grant to response.
+  // The port adds three requests ahead of the grant and three responses
+  // behind the slice, which the ports see as accepted and unanswered.
+  localparam int unsigned PortHeld = 6;
+  localparam int unsigned HostOpenLimit = HOST_CAP + PortHeld;
+  int unsigned in_use[NUM_HOSTS][NUM_SLICES];  // accepted, not yet answered
   int unsigned max_in_use[NUM_HOSTS][NUM_SLICES];
 
   // ORDER AND OWNERSHIP STATE
@@ -155,9 +160,9 @@ class lam_scoreboard;
       if (req.op != OP_FLUSH && s != slice_of(line_of(req.addr))) continue;
       in_use[host][s]++;
       if (in_use[host][s] > max_in_use[host][s]) max_in_use[host][s] = in_use[host][s];
-      if (in_use[host][s] == HOST_CAP + 1)
-        fail($sformatf("host %0d holds %0d requests in slice %0d, above its cap of %0d", host, in_use[host][s], s,
-                       HOST_CAP));
+      if (in_use[host][s] == HostOpenLimit + 1)
+        fail($sformatf("host %0d has %0d requests unanswered in slice %0d, above its cap of %0d and %0d in the port",
+                       host, in_use[host][s], s, HOST_CAP, PortHeld));
     end
     if (verbose)
       $display("[%0d] accept host %0d tag %0d %s.%s addr 0x%0h poison %b mask 0x%h data 0x%h", cycle, host, req.tag,
@@ -522,11 +527,16 @@ class lam_scoreboard;
         end
         if (ev.job != null) mem_err = ev.job.final_resp[1];
         lam_model_op(int'(ev.txn.host), ev.txn.req, int'(ev.rec.miss), mem_err, rsp);
-        // A WRITE record may carry the response's poison (0) or the poison
-        // it writes, which the record's description allows both ways.
-        check_record(ev, (ev.job != null && rsp.status == ST_MEM_ERR) ? ST_OK : rsp.status,
-                     (ev.txn.req.op == OP_WRITE && ev.rec.poison == ev.txn.req.poison) ? ev.rec.poison : rsp.poison,
-                     rsp.flags);
+        // A WRITE miss record carries the poison it sent to memory, which is
+        // the request's own, and any other record the response's poison.
+        if (ev.job != null) begin
+          if (ev.job.first_user != ev.txn.req.poison)
+            fail($sformatf("line 0x%0h: WRITE miss of host %0d tag %0d sent WUSER %b, its poison is %b", line,
+                           ev.txn.host, ev.txn.req.tag, ev.job.first_user, ev.txn.req.poison));
+          check_record(ev, rsp.status == ST_MEM_ERR ? ST_OK : rsp.status, ev.job.first_user, rsp.flags);
+        end else begin
+          check_record(ev, rsp.status, rsp.poison, rsp.flags);
+        end
         expect_response(ev.txn, rsp);
         if (ev.job != null) check_image(ev);
       end

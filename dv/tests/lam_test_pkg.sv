@@ -10,6 +10,9 @@ package lam_test_pkg;
   `include "lam_tests_ops.svh"
   `include "lam_tests_model.svh"
   `include "lam_tests_targets.svh"
+  `include "lam_tests_mutants.svh"
+  `include "lam_tests_accuracy.svh"
+  `include "lam_tests_ecc.svh"
 
   function automatic lam_test create_test(string name);
     case (name)
@@ -47,6 +50,11 @@ package lam_test_pkg;
       "target_hit_latency": begin target_hit_latency_test t = new(); return t; end
       "target_hot_line": begin target_hot_line_test t = new(); return t; end
       "target_stream": begin target_stream_test t = new(); return t; end
+      "target_accuracy": begin target_accuracy_test t = new(); return t; end
+      "posted_stream": begin posted_stream_test t = new(); return t; end
+      "ecc_single_bit": begin ecc_single_bit_test t = new(); return t; end
+      "ecc_double_bit": begin ecc_double_bit_test t = new(); return t; end
+      "hits_back_to_back": begin hits_back_to_back_test t = new(); return t; end
       default: return create_model_test(name);
     endcase
   endfunction

@@ -88,3 +88,60 @@ class target_stream_test extends lam_target_test;
     wait_quiet();
   endtask
 endclass
+
+// Eight hosts post FP32 reductions over a buffer 16 times the cache, one
+// contribution per line, with 100 ns memory. Once the cache is full every
+// fill needs an accumulating victim, which is folded and written back. The
+// figure has no requirement and is printed for information.
+class posted_stream_test extends lam_target_test;
+  localparam int unsigned MemoryCycles = 34;  // 100 ns at 3 ns
+  localparam int unsigned BufferFactor = 16;
+  localparam line_t BufferBase = 35'h4_0000;  // 16 MB into extent 0
+
+  function lam_host_req_t contribution(line_t line);
+    logic [DATA_W-1:0] data;
+    for (int e = 0; e < LINE_BYTES / 4; e++)
+      data[32*e+:32] = {1'($urandom), 8'($urandom_range(135, 120)), 23'($urandom)};
+    return request(OP_FADD_P, ET_F32, addr_of(line), '1, data);
+  endfunction
+
+  function longint unsigned records(lam_trace_kind_e kind);
+    return env.sb.kind_records[0][kind] + env.sb.kind_records[1][kind];
+  endfunction
+
+  virtual task run();
+    int unsigned lines = BufferFactor * NUM_SLICES * cache_lines;
+    int unsigned warm = 2 * NUM_SLICES * cache_lines;
+    longint unsigned first_ops;
+    longint unsigned first_writebacks;
+    longint unsigned first_cycle;
+    longint unsigned cycles;
+    real rate;
+
+    read_back = 1'b0;
+    start();
+    env.mem.latency_min = MemoryCycles;
+    env.mem.latency_max = MemoryCycles;
+    env.sb.clear_counts();
+    for (int i = 0; i < lines; i++) send(i % NUM_HOSTS, contribution(BufferBase + line_t'(i)));
+
+    // measured between the second fill of the cache and the last lines
+    while (records(TR_OP) < warm) wait_cycles(1);
+    first_ops = records(TR_OP);
+    first_writebacks = records(TR_WRITEBACK);
+    first_cycle = env.cycle;
+    while (records(TR_OP) < lines - warm) wait_cycles(1);
+    cycles = env.cycle - first_cycle;
+    rate = real'(records(TR_OP) - first_ops) / real'(cycles);
+    $display("posted_stream: %0d lines and %0d writebacks in %0d measured cycles", records(TR_OP) - first_ops,
+             records(TR_WRITEBACK) - first_writebacks, cycles);
+    $display("TARGET posted_stream: %0.3f lines per cycle over both slices, no requirement", rate);
+    wait_quiet();
+    $display("posted_stream: %0d lines posted, %0d of them missed, %0d writebacks", lines,
+             env.sb.miss_records[0] + env.sb.miss_records[1], records(TR_WRITEBACK));
+
+    // the lines that can still be cached are read back, the rest are in memory
+    for (int i = lines - warm; i < lines; i++) send(i % NUM_HOSTS, read_req(BufferBase + line_t'(i)));
+    wait_quiet();
+  endtask
+endclass
