@@ -4,6 +4,7 @@
 ../rtl/chk/lam_alu_chk.sv
 ../rtl/chk/lam_csr_chk.sv
 ../rtl/chk/lam_fifo_chk.sv
+../rtl/chk/lam_flush_chk.sv
 ../rtl/chk/lam_hport_chk.sv
 ../rtl/chk/lam_lcache_chk.sv
 ../rtl/chk/lam_lock_chk.sv

@@ -14,6 +14,7 @@ module lam_lcache_chk
     input lam_cstate_e     [  LINES-1:0]               state_q,
     input logic            [  LINES-1:0][TAG_BITS-1:0] tag_q,
     input logic            [  LINES-1:0]               pinned_q,
+    input logic            [  LINES-1:0]               writing_q,
     input logic                                        miss_tag_grant_valid,
     input logic                                        miss_tag_grant_evict,
     input logic                                        tag_miss_victim_valid,
@@ -50,6 +51,10 @@ module lam_lcache_chk
   assert property (miss_tag_grant_valid |-> tag_miss_victim_valid && !pinned_q[victim_entry]
       && (state_q[victim_entry] inside {CS_INVALID, CS_CLEAN, CS_DIRTY, CS_ACCUM}));
 
+  clean_written_line_kept_a :
+  assert property (miss_tag_grant_valid |->
+      !(writing_q[victim_entry] && (state_q[victim_entry] == CS_CLEAN)));
+
   evict_dirty_only_a :
   assert property (miss_tag_grant_valid |->
       miss_tag_grant_evict == (tag_miss_victim_state inside {CS_DIRTY, CS_ACCUM}));
@@ -72,10 +77,16 @@ module lam_lcache_chk
   unpin_pinned_a :
   assert property (lock_tag_unpin_valid |-> pinned_q[unpin_entry]);
 
-  // Issue changes only entries that a lock pins or that are in flight.
+  // Issue changes only entries that a lock pins or that are in flight, and
+  // the entry of a walk writeback, which is the only update to Clean.
   update_owned_a :
   assert property (issue_tag_update_valid |-> pinned_q[update_entry]
-      || (state_q[update_entry] inside {CS_FILLING, CS_EVICTING}));
+      || (state_q[update_entry] inside {CS_FILLING, CS_EVICTING})
+      || (issue_tag_update.state == CS_CLEAN));
+
+  walk_writeback_of_written_state_a :
+  assert property (issue_tag_update_valid && (issue_tag_update.state == CS_CLEAN) |->
+      state_q[update_entry] inside {CS_DIRTY, CS_ACCUM, CS_FOLDING});
 
   // STATE TRANSITIONS
   fill_from_filling_a :
@@ -101,6 +112,7 @@ bind lam_lcache_tag lam_lcache_chk #(
     .state_q               (state_q),
     .tag_q                 (tag_q),
     .pinned_q              (pinned_q),
+    .writing_q             (writing_q),
     .miss_tag_grant_valid  (miss_tag_grant_valid),
     .miss_tag_grant_evict  (miss_tag_grant_evict),
     .tag_miss_victim_valid (tag_miss_victim_valid),

@@ -239,10 +239,14 @@ module lam_intake
   assign i2_ext = i2_q.ext_held ? i2_q.ext : xtbl_slice_entry;
   assign access_err = !i2_ext.host_mask[i2_q.host] || (i2_q.atomic && !i2_ext.atomics_en);
 
+  // A FLUSH has no request or extent check. It takes no lock and leaves the
+  // intake stages here, and lam_flush completes it.
   always_comb begin
     if (i2_q.decode_err) begin
       i2_status = ST_DECODE_ERR;
-    end else if (i2_q.request_err || i2_q.flush) begin
+    end else if (i2_q.flush) begin
+      i2_status = ST_OK;
+    end else if (i2_q.request_err) begin
       i2_status = ST_REQUEST_ERR;
     end else if (access_err) begin
       i2_status = ST_ACCESS_ERR;
@@ -251,7 +255,7 @@ module lam_intake
     end
   end
 
-  assign intake_lock_valid = i2_valid_q && (i2_status == ST_OK);
+  assign intake_lock_valid = i2_valid_q && (i2_status == ST_OK) && !i2_q.flush;
   assign intake_lock_line = i2_q.line;
   assign intake_lock_set = i2_q.lock_set;
   assign intake_lock_rbuf = i2_q.rbuf;

@@ -66,6 +66,12 @@ module lam_lcache_issue
     input logic [2:0]                  pipe_issue_fp_valid,
     input logic [2:0][CACHE_IDX_W-1:0] pipe_issue_fp_entry,
 
+    // flush walk writebacks and completions
+    input  logic            flush_issue_valid,
+    input  lam_flush_slot_t flush_issue,
+    input  logic            flush_issue_urgent,
+    output logic            issue_flush_take,
+
     // slot issued
     output logic                   issue_pipe_valid,
     output lam_slot_t              issue_pipe_slot,
@@ -212,6 +218,19 @@ module lam_lcache_issue
   assign head_fold = head.cached && (tag_issue_info.state == CS_ACCUM)
       && (head.kind.acc != tag_issue_info.fmt);
 
+  // A walk writeback folds an accumulating line, and writes the line back to
+  // its entry, which stays cached as Clean. It waits behind a fold in flight
+  // like any slot on the entry.
+  lam_flush_slot_t flush;
+  logic flush_fold;
+  logic flush_spaced;
+  logic flush_ok;
+
+  assign flush = flush_issue;
+  assign flush_fold = (flush.info.state == CS_ACCUM);
+  assign flush_spaced = spaced(pipe_issue_fp_valid, pipe_issue_fp_entry, flush.entry);
+  assign flush_ok = flush_issue_valid && (flush.done || (flush_spaced && mreq_lcache_wr_can_wb));
+
   always_comb begin
     if (ready_head.poison_wb) begin
       head_ok = mreq_lcache_wr_can_wb;
@@ -224,22 +243,32 @@ module lam_lcache_issue
 
   // SELECTION
   // Read returns never wait. Evictions come next, then error slots and
-  // ready owners in turn. A ready head that cannot issue goes to the back
-  // of the FIFO so that it does not block other lines.
+  // ready owners in turn, and flush slots take the cycles left. A ready
+  // head that cannot issue goes to the back of the FIFO so that it does
+  // not block other lines. A flush slot that has waited long enough goes
+  // ahead of all but a read return.
   logic prefer_err_q;
   logic sel_ret;
+  logic sel_flush_share;
   logic sel_evict;
   logic sel_err;
   logic consider_ready;
   logic sel_ready;
   logic rotate;
+  logic sel_flush;
 
   assign sel_ret = ret_valid_q;
-  assign sel_evict = !sel_ret && evict_ok;
-  assign sel_err = !sel_ret && !sel_evict && err_valid && (prefer_err_q || !ready_valid);
-  assign consider_ready = !sel_ret && !sel_evict && !sel_err && ready_valid;
+  assign sel_flush_share = !sel_ret && flush_ok && flush_issue_urgent;
+  assign sel_evict = !sel_ret && !sel_flush_share && evict_ok;
+  assign sel_err = !sel_ret && !sel_flush_share && !sel_evict && err_valid
+      && (prefer_err_q || !ready_valid);
+  assign consider_ready = !sel_ret && !sel_flush_share && !sel_evict && !sel_err && ready_valid;
   assign sel_ready = consider_ready && head_ok;
   assign rotate = consider_ready && !head_ok;
+  assign sel_flush = sel_flush_share
+      || (flush_ok && !sel_ret && !sel_evict && !sel_err && !sel_ready);
+
+  assign issue_flush_take = sel_flush;
 
   assign err_pop = sel_err;
   assign ready_pop = consider_ready;
@@ -445,7 +474,42 @@ module lam_lcache_issue
         issue_tag_update_valid = (head.kind.cls != CL_READ) && !op_no_update;
         issue_lock_final_valid = 1'b1;
       end
-    end else if (rotate) begin
+    end else if (sel_flush) begin
+      slot_valid = 1'b1;
+      slot.rbuf  = flush.rbuf;
+      if (flush.done) begin
+        slot.kind   = SLOT_FLUSH;
+        slot.status = flush.status;
+        slot.flags  = flush.flags;
+      end else begin
+        slot.kind = SLOT_FLUSH_WB;
+        slot.entry = flush.entry;
+        slot.reads_entry = 1'b1;
+        slot.writes_entry = 1'b1;
+        slot.four_stage = flush_fold;
+        slot.fold = flush_fold;
+        slot.fmt = flush.info.fmt;
+        slot.poison = flush.info.poison;
+        slot.line = flush.line;
+        lcache_mreq_wr_alloc_valid = 1'b1;
+        lcache_mreq_wr_alloc.host = flush.host;
+        lcache_mreq_wr_alloc.line = flush.line;
+        wr_ctx.kind = WR_FLUSH;
+        wr_ctx.lock = '0;
+        wr_ctx.rbuf = flush.rbuf;
+        lcache_mreq_wr_alloc.ctx = WR_CTX_W'(wr_ctx);
+        issue_tag_update_valid = 1'b1;
+        issue_tag_update = '{
+            entry: flush.entry,
+            state: CS_CLEAN,
+            fmt: ACC_NONE,
+            poison: flush.info.poison,
+            retag: 1'b0,
+            line: '0
+        };
+      end
+    end
+    if (rotate) begin
       own_push = 1'b1;
     end
   end

@@ -120,7 +120,7 @@ module lam_lcache_pipe
   endfunction
 
   function automatic logic has_response(lam_slot_e kind);
-    return kind inside {SLOT_ERROR, SLOT_OP, SLOT_FILL, SLOT_READ_RET};
+    return kind inside {SLOT_ERROR, SLOT_OP, SLOT_FILL, SLOT_READ_RET, SLOT_FLUSH};
   endfunction
 
   function automatic logic [MASK_W-1:0] element_mask(logic [LINE_OFFSET_W-1:0] offset,
@@ -406,7 +406,7 @@ module lam_lcache_pipe
   assign fold = slot_q[D2].fold && !slot_q[D2].poison;
   assign stops_on_poison = ((slot_q[D2].kind == SLOT_OP)
       && (slot_q[D2].req_kind.cls inside {CL_FETCH, CL_POSTED}))
-      || (slot_q[D2].kind inside {SLOT_FOLD, SLOT_EVICT});
+      || (slot_q[D2].kind inside {SLOT_FOLD, SLOT_EVICT, SLOT_FLUSH_WB});
   assign poison_override = line_poison_d2 && stops_on_poison;
 
   always_comb begin
@@ -435,7 +435,7 @@ module lam_lcache_pipe
         ctl.op   = OP_WRITE;
         ctl.mask = '1;
       end
-      SLOT_FOLD, SLOT_EVICT: begin
+      SLOT_FOLD, SLOT_EVICT, SLOT_FLUSH_WB: begin
         ctl.op = fold ? OP_FADD_P : OP_READ;
         ctl.etype = acc_etype(slot_q[D2].fmt);
         ctl.mask = '1;
@@ -460,7 +460,7 @@ module lam_lcache_pipe
     if (!rst_n) begin
       pipe_alu_valid_d3 <= 1'b0;
     end else begin
-      pipe_alu_valid_d3 <= valid_q[2] && (slot_q[D2].kind != SLOT_ERROR);
+      pipe_alu_valid_d3 <= valid_q[2] && !(slot_q[D2].kind inside {SLOT_ERROR, SLOT_FLUSH});
     end
   end
 
@@ -509,7 +509,9 @@ module lam_lcache_pipe
   assign pipe_tag_poison_entry = slot_q[3].entry;
 
   // An eviction slot has no request, so its victim line and host 0 are logged.
-  assign ecc_line = (slot_q[3].kind == SLOT_EVICT) ? slot_q[3].line : info_q[3].line;
+  // A walk writeback logs the line it writes.
+  assign ecc_line = (slot_q[3].kind inside {SLOT_EVICT, SLOT_FLUSH_WB}) ? slot_q[3].line
+      : info_q[3].line;
   assign ecc_host = (slot_q[3].kind == SLOT_EVICT) ? '0 : info_q[3].host;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -603,7 +605,7 @@ module lam_lcache_pipe
           pipe_tag_flags.set = flags_d7_q;
           pipe_tag_flags.fold_done = 1'b1;
         end
-        SLOT_EVICT: begin
+        SLOT_EVICT, SLOT_FLUSH_WB: begin
           pipe_tag_flags_valid = 1'b1;
           pipe_tag_flags.clear = 1'b1;
         end
@@ -619,6 +621,10 @@ module lam_lcache_pipe
     rsp = '{tag: info_d7.tag, status: ST_OK, poison: 1'b0, match: 1'b0, flags: '0, data: '0};
     unique case (slot_q[D7].kind)
       SLOT_ERROR: rsp.status = slot_q[D7].status;
+      SLOT_FLUSH: begin
+        rsp.status = slot_q[D7].status;
+        rsp.flags  = slot_q[D7].flags;
+      end
       SLOT_READ_RET: begin
         rsp.status = slot_q[D7].mem_err ? ST_MEM_ERR : ST_OK;
         rsp.poison = slot_q[D7].poison;
@@ -712,7 +718,7 @@ module lam_lcache_pipe
   // D7: WRITE DATA
   always_comb begin
     lcache_mreq_wr_data_valid = valid_d7
-        && (slot_q[D7].kind inside {SLOT_WRITE_MISS, SLOT_POISON_WB, SLOT_EVICT});
+        && (slot_q[D7].kind inside {SLOT_WRITE_MISS, SLOT_POISON_WB, SLOT_EVICT, SLOT_FLUSH_WB});
     lcache_mreq_wr_data = '{
         slot: slot_q[D7].wr_slot,
         poison: slot_q[D7].poison,
@@ -768,7 +774,7 @@ module lam_lcache_pipe
     };
     request_record = 1'b0;
     unique case (slot_q[D7].kind)
-      SLOT_ERROR: begin
+      SLOT_ERROR, SLOT_FLUSH: begin
         trace.kind = (info_d7.op == OP_FLUSH) ? TR_FLUSH : TR_OP;
         request_record = 1'b1;
       end
@@ -812,6 +818,21 @@ module lam_lcache_pipe
             flags: flags_d7_q
         };
       end
+      SLOT_FLUSH_WB: begin
+        trace = '{
+            kind: TR_WRITEBACK,
+            host: info_d7.host,
+            tag: info_d7.tag,
+            op: info_d7.op,
+            etype: ET_S8,
+            line: slot_q[D7].line,
+            seq: '0,
+            status: ST_OK,
+            miss: 1'b1,
+            poison: slot_q[D7].poison,
+            flags: leaving_flags
+        };
+      end
       default: begin
         trace = '{
             kind: TR_WRITEBACK,
@@ -845,9 +866,10 @@ module lam_lcache_pipe
       pipe_rbuf_done_valid <= valid_d7 && request_record;
       pipe_evt_hit <= valid_d7 && (slot_q[D7].kind == SLOT_OP);
       pipe_evt_miss <= valid_d7 && (slot_q[D7].kind inside {SLOT_FILL, SLOT_READ_RET, SLOT_WRITE_MISS});
-      pipe_evt_writeback <= valid_d7 && (slot_q[D7].kind inside {SLOT_EVICT, SLOT_POISON_WB});
-      pipe_evt_fold <= valid_d7 && ((slot_q[D7].kind == SLOT_FOLD) || ((slot_q[D7].kind == SLOT_EVICT)
-          && slot_q[D7].fold));
+      pipe_evt_writeback <= valid_d7
+          && (slot_q[D7].kind inside {SLOT_EVICT, SLOT_POISON_WB, SLOT_FLUSH_WB});
+      pipe_evt_fold <= valid_d7 && ((slot_q[D7].kind == SLOT_FOLD)
+          || ((slot_q[D7].kind inside {SLOT_EVICT, SLOT_FLUSH_WB}) && slot_q[D7].fold));
       pipe_fflags_valid <= valid_d7 && (slot_q[D7].kind == SLOT_EVICT) && (leaving_flags != '0);
     end
   end

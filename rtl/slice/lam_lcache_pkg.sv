@@ -8,6 +8,7 @@ package lam_lcache_pkg;
   localparam int unsigned LOCK_SET_W = $clog2(LOCK_SETS);
   localparam int unsigned LOCK_WAY_W = $clog2(LOCK_WAYS);
   localparam int unsigned CACHE_WAY_W = $clog2(CACHE_WAYS);
+  localparam int unsigned CACHE_SET_W = CACHE_IDX_W - CACHE_WAY_W;  // set index field
   localparam int unsigned STAMP_W = 8;  // miss wait stamps, twice the hold threshold
 
   // REQUEST KIND
@@ -113,7 +114,8 @@ package lam_lcache_pkg;
   typedef enum logic [1:0] {
     WR_REQUEST  = 2'd0,
     WR_POISON   = 2'd1,
-    WR_EVICTION = 2'd2
+    WR_EVICTION = 2'd2,
+    WR_FLUSH    = 2'd3
   } lam_wr_kind_e;
 
   typedef struct packed {
@@ -159,7 +161,9 @@ package lam_lcache_pkg;
     SLOT_POISON_WB  = 4'd4,
     SLOT_READ_RET   = 4'd5,
     SLOT_FILL       = 4'd6,
-    SLOT_EVICT      = 4'd7
+    SLOT_EVICT      = 4'd7,
+    SLOT_FLUSH_WB   = 4'd8,
+    SLOT_FLUSH      = 4'd9
   } lam_slot_e;
 
   typedef struct packed {
@@ -177,9 +181,23 @@ package lam_lcache_pkg;
     logic                   no_update;     // poisoned: the line is left as it is
     logic                   mem_err;       // read return with SLVERR or DECERR
     logic [WR_SLOT_W-1:0]   wr_slot;
-    lam_status_e            status;        // intake status of an error slot
-    logic [LINE_ADDR_W-1:0] line;          // eviction slots, which have no request
+    lam_status_e            status;        // intake status of an error slot, or a FLUSH's
+    lam_fflags_t            flags;         // FLUSH completion
+    logic [LINE_ADDR_W-1:0] line;          // writeback slots
   } lam_slot_t;
+
+  // FLUSH SLOT
+  // A walk writeback carries the entry's current state, read in the issue cycle.
+  typedef struct packed {
+    logic                   done;    // completion slot, else a walk writeback
+    logic [HOST_W-1:0]      host;
+    logic [RBUF_IDX_W-1:0]  rbuf;    // the FLUSH's own entry
+    logic [CACHE_IDX_W-1:0] entry;
+    logic [LINE_ADDR_W-1:0] line;
+    lam_tag_info_t          info;
+    lam_status_e            status;
+    lam_fflags_t            flags;
+  } lam_flush_slot_t;
 
   // REQUEST PAYLOAD
   // Everything of a request that is first needed at D2, in the request RAM.

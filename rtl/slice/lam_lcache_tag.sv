@@ -48,7 +48,19 @@ module lam_lcache_tag
 
     // lock released
     input logic                   lock_tag_unpin_valid,
-    input logic [CACHE_IDX_W-1:0] lock_tag_unpin_entry
+    input logic [CACHE_IDX_W-1:0] lock_tag_unpin_entry,
+
+    // flush walk
+    input  logic          [CACHE_SET_W-1:0]                  flush_tag_scan_set,
+    output logic          [ CACHE_WAYS-1:0][LINE_ADDR_W-1:0] tag_flush_scan_line,
+    input  logic          [CACHE_SET_W-1:0]                  flush_tag_walk_set,
+    output lam_tag_info_t [ CACHE_WAYS-1:0]                  tag_flush_walk_info,
+    input  logic                                             flush_tag_hold_valid,
+    input  logic          [CACHE_IDX_W-1:0]                  flush_tag_hold_entry,
+    input  logic                                             flush_tag_dirty_valid,
+    input  logic          [CACHE_IDX_W-1:0]                  flush_tag_dirty_entry,
+    input  logic                                             flush_tag_wrote_valid,
+    input  logic          [CACHE_IDX_W-1:0]                  flush_tag_wrote_entry
 );
 
   localparam int unsigned LINES = LAM_CACHE_LINES;
@@ -133,7 +145,12 @@ module lam_lcache_tag
       lock_tag_unpin_entry[CACHE_IDX_W-1:ENTRY_W],
       pipe_tag_flags.entry[CACHE_IDX_W-1:ENTRY_W],
       pipe_tag_poison_entry[CACHE_IDX_W-1:ENTRY_W],
-      issue_tag_update.entry[CACHE_IDX_W-1:ENTRY_W]
+      issue_tag_update.entry[CACHE_IDX_W-1:ENTRY_W],
+      flush_tag_scan_set[CACHE_SET_W-1:SET_W],
+      flush_tag_walk_set[CACHE_SET_W-1:SET_W],
+      flush_tag_hold_entry[CACHE_IDX_W-1:ENTRY_W],
+      flush_tag_dirty_entry[CACHE_IDX_W-1:ENTRY_W],
+      flush_tag_wrote_entry[CACHE_IDX_W-1:ENTRY_W]
     };
   end
 
@@ -153,9 +170,52 @@ module lam_lcache_tag
     end
   end
 
+  // FLUSH WALK READS
+  logic [SET_W-1:0] scan_set;
+  logic [SET_W-1:0] walk_set;
+
+  assign scan_set = flush_tag_scan_set[SET_W-1:0];
+  assign walk_set = flush_tag_walk_set[SET_W-1:0];
+
+  always_comb begin
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      logic [ENTRY_W-1:0] scan_entry;
+      logic [ENTRY_W-1:0] walk_entry;
+      scan_entry = entry_of(scan_set, CACHE_WAY_W'(way));
+      walk_entry = entry_of(walk_set, CACHE_WAY_W'(way));
+      tag_flush_scan_line[way] = {tag_q[scan_entry], scan_set, SLICE_ID[0]};
+      tag_flush_walk_info[way] = '{
+          state: state_q[walk_entry],
+          fmt: fmt_q[walk_entry],
+          poison: poison_q[walk_entry]
+      };
+    end
+  end
+
+  // A Clean line is not dropped while a walk writeback of it is in flight,
+  // so that a failed attempt finds it cached. The attempt then makes it Dirty
+  // again, and its eviction writes it behind the reissue. The walk writeback
+  // is the only update that makes a line Clean.
+  logic [LINES-1:0] writing_q;
+  logic [ENTRY_W-1:0] hold_entry;
+  logic [ENTRY_W-1:0] redirty_entry;
+  logic [ENTRY_W-1:0] wrote_entry;
+  logic redirty;
+  logic walk_writeback;
+
+  assign hold_entry = flush_tag_hold_entry[ENTRY_W-1:0];
+  assign redirty_entry = flush_tag_dirty_entry[ENTRY_W-1:0];
+  assign wrote_entry = flush_tag_wrote_entry[ENTRY_W-1:0];
+  assign redirty = flush_tag_dirty_valid && writing_q[redirty_entry]
+      && (state_q[redirty_entry] == CS_CLEAN);
+  assign walk_writeback = issue_tag_update_valid && (issue_tag_update.state == CS_CLEAN);
+
   // MISS LOOKUP AND VICTIM
   // Invalid ways go first, then the pseudo-LRU way among those that are
-  // neither pinned by a lock nor in a transient state.
+  // neither pinned by a lock nor in a transient state. A Clean line being
+  // written by the flush walk is left out, and so is the entry that the walk
+  // offers to the issue stage, because its slot changes the state without a
+  // lock.
   logic [CACHE_WAYS-1:0] candidate;
   logic [CACHE_WAYS-1:0] invalid_way;
   logic [CACHE_WAY_W-1:0] first_invalid;
@@ -169,7 +229,9 @@ module lam_lcache_tag
       logic [ENTRY_W-1:0] entry;
       entry = entry_of(miss_set, CACHE_WAY_W'(way));
       candidate[way] = !pinned_q[entry]
-          && (state_q[entry] inside {CS_INVALID, CS_CLEAN, CS_DIRTY, CS_ACCUM});
+          && (state_q[entry] inside {CS_INVALID, CS_CLEAN, CS_DIRTY, CS_ACCUM})
+          && !(writing_q[entry] && (state_q[entry] == CS_CLEAN))
+          && !(flush_tag_hold_valid && (hold_entry == entry));
       invalid_way[way] = !pinned_q[entry] && (state_q[entry] == CS_INVALID);
       if (invalid_way[way]) begin
         first_invalid = CACHE_WAY_W'(way);
@@ -216,9 +278,11 @@ module lam_lcache_tag
 
   // UPDATE
   // The writers touch disjoint entries: issue updates entries that are
-  // pinned or transient, the victim is neither, intake pins an unpinned
-  // stable entry, and the miss stage holds off while intake 3 looks up a
-  // line of its set.
+  // pinned or transient, or the one the walk offers, the victim is none of
+  // these, intake pins an unpinned stable entry, and the miss stage holds
+  // off while intake 3 looks up a line of its set. A redirty touches a
+  // Clean line that is being written and so is no victim, and it gives way
+  // to an issue update.
   logic [ENTRY_W-1:0] update_entry;
   logic [ENTRY_W-1:0] pin_entry;
   logic [ENTRY_W-1:0] unpin_entry;
@@ -257,13 +321,26 @@ module lam_lcache_tag
       fmt_q <= '{default: ACC_NONE};
       poison_q <= '0;
       flags_q <= '0;
+      writing_q <= '0;
     end else begin
+      if (flush_tag_wrote_valid) begin
+        writing_q[wrote_entry] <= 1'b0;
+      end
+      if (issue_tag_update_valid && issue_tag_update.retag) begin
+        writing_q[update_entry] <= 1'b0;
+      end
+      if (walk_writeback) begin
+        writing_q[update_entry] <= 1'b1;
+      end
       if (lock_tag_unpin_valid) begin
         pinned_q[unpin_entry] <= 1'b0;
       end
       if (intake_tag_pin_valid) begin
         pinned_q[pin_entry] <= 1'b1;
         plru_q[pin_set] <= plru_touch(plru_q[pin_set], pin_entry[CACHE_WAY_W-1:0]);
+      end
+      if (redirty) begin
+        state_q[redirty_entry] <= CS_DIRTY;
       end
       if (miss_tag_grant_valid) begin
         pinned_q[victim_entry] <= 1'b1;

@@ -214,6 +214,22 @@ module lam_slice
   logic                                               pipe_csr_err_valid;
   lam_err_rec_t                                       pipe_csr_err;
 
+  // FLUSH
+  logic            [CACHE_SET_W-1:0]                  flush_tag_scan_set;
+  logic            [ CACHE_WAYS-1:0][LINE_ADDR_W-1:0] tag_flush_scan_line;
+  logic            [CACHE_SET_W-1:0]                  flush_tag_walk_set;
+  lam_tag_info_t   [ CACHE_WAYS-1:0]                  tag_flush_walk_info;
+  logic                                               flush_tag_hold_valid;
+  logic            [CACHE_IDX_W-1:0]                  flush_tag_hold_entry;
+  logic                                               flush_tag_dirty_valid;
+  logic            [CACHE_IDX_W-1:0]                  flush_tag_dirty_entry;
+  logic                                               flush_tag_wrote_valid;
+  logic            [CACHE_IDX_W-1:0]                  flush_tag_wrote_entry;
+  logic                                               flush_issue_valid;
+  lam_flush_slot_t                                    flush_issue;
+  logic                                               flush_issue_urgent;
+  logic                                               issue_flush_take;
+
   // MEMORY MANAGER
   logic                                               lcache_mreq_rd_valid;
   lam_mrd_req_t                                       lcache_mreq_rd_req;
@@ -401,7 +417,17 @@ module lam_slice
       .pipe_tag_poison_valid (pipe_tag_poison_valid),
       .pipe_tag_poison_entry (pipe_tag_poison_entry),
       .lock_tag_unpin_valid  (lock_tag_unpin_valid),
-      .lock_tag_unpin_entry  (lock_tag_unpin_entry)
+      .lock_tag_unpin_entry  (lock_tag_unpin_entry),
+      .flush_tag_scan_set    (flush_tag_scan_set),
+      .tag_flush_scan_line   (tag_flush_scan_line),
+      .flush_tag_walk_set    (flush_tag_walk_set),
+      .tag_flush_walk_info   (tag_flush_walk_info),
+      .flush_tag_hold_valid  (flush_tag_hold_valid),
+      .flush_tag_hold_entry  (flush_tag_hold_entry),
+      .flush_tag_dirty_valid (flush_tag_dirty_valid),
+      .flush_tag_dirty_entry (flush_tag_dirty_entry),
+      .flush_tag_wrote_valid (flush_tag_wrote_valid),
+      .flush_tag_wrote_entry (flush_tag_wrote_entry)
   );
 
   // MISS STAGE
@@ -496,9 +522,59 @@ module lam_slice
       .issue_rbuf_hold_idx       (issue_rbuf_hold_idx),
       .pipe_issue_fp_valid       (pipe_issue_fp_valid),
       .pipe_issue_fp_entry       (pipe_issue_fp_entry),
+      .flush_issue_valid         (flush_issue_valid),
+      .flush_issue               (flush_issue),
+      .flush_issue_urgent        (flush_issue_urgent),
+      .issue_flush_take          (issue_flush_take),
       .issue_pipe_valid          (issue_pipe_valid),
       .issue_pipe_slot           (issue_pipe_slot),
       .issue_pipe_data           (issue_pipe_data)
+  );
+
+  // FLUSH
+  lam_flush #(
+      .LAM_CACHE_LINES(LAM_CACHE_LINES)
+  ) u_flush (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .intake_flush_valid        (intake_rbuf_alloc),
+      .intake_flush_rbuf         (rbuf_intake_idx),
+      .intake_flush_host         (sarb_slice_req.host),
+      .intake_flush_op           (sarb_slice_req.req.op),
+      .intake_flush_addr         (sarb_slice_req.req.addr),
+      .intake_flush_length       (sarb_slice_req.req.data[LANE_W-1:0]),
+      .pipe_resp_valid           (pipe_resp_valid),
+      .pipe_resp_idx             (pipe_resp_idx),
+      .pipe_resp_host            (pipe_resp.host),
+      .flush_tag_scan_set        (flush_tag_scan_set),
+      .tag_flush_scan_line       (tag_flush_scan_line),
+      .flush_tag_walk_set        (flush_tag_walk_set),
+      .tag_flush_walk_info       (tag_flush_walk_info),
+      .flush_tag_hold_valid      (flush_tag_hold_valid),
+      .flush_tag_hold_entry      (flush_tag_hold_entry),
+      .flush_tag_dirty_valid     (flush_tag_dirty_valid),
+      .flush_tag_dirty_entry     (flush_tag_dirty_entry),
+      .flush_tag_wrote_valid     (flush_tag_wrote_valid),
+      .flush_tag_wrote_entry     (flush_tag_wrote_entry),
+      .miss_tag_grant_valid      (miss_tag_grant_valid),
+      .miss_tag_grant_evict      (miss_tag_grant_evict),
+      .tag_miss_victim_entry     (tag_miss_victim_entry),
+      .issue_tag_update_valid    (issue_tag_update_valid),
+      .issue_tag_update          (issue_tag_update),
+      .flush_issue_valid         (flush_issue_valid),
+      .flush_issue               (flush_issue),
+      .flush_issue_urgent        (flush_issue_urgent),
+      .issue_flush_take          (issue_flush_take),
+      .lcache_mreq_wr_alloc_valid(lcache_mreq_wr_alloc_valid),
+      .lcache_mreq_wr_alloc_wb   (lcache_mreq_wr_alloc.writeback),
+      .mreq_lcache_wr_slot       (mreq_lcache_wr_slot),
+      .mreq_lcache_wr_done_valid (mreq_lcache_wr_done_valid),
+      .mreq_lcache_wr_done       (mreq_lcache_wr_done),
+      .axi_bvalid                (axi_bvalid),
+      .axi_bready                (axi_bready),
+      .axi_b                     (axi_b),
+      .slice_csr_trace_valid     (slice_csr_trace_valid),
+      .slice_csr_trace           (slice_csr_trace)
   );
 
   // DATA PIPELINE
