@@ -129,6 +129,10 @@ The table below lists what passes between units.
    * - Data pipeline to lam_resp
      - One completion per cycle at D7, keyed by request-buffer index and
        always accepted
+   * - lam_flush and the data pipeline
+     - Walk writeback and FLUSH completion slots offered at D0, tag reads of
+       the walked sets, write slots taken and done, and D7 completions for
+       the posted-reduction counts
    * - lam_resp to lam_rbuf
      - Entry free when its response leaves the slice
 
@@ -591,17 +595,56 @@ lam_hport splits a FLUSH into one half per slice and sends one response when
 both halves are done. A host has at most one FLUSH in progress, and its next
 FLUSH waits in the port.
 
-In a slice, lam_flush counts each host's posted reductions between grant and
-issue, under a one-bit epoch per host. A FLUSH flips the host's epoch and
-waits until the old epoch's count is zero. The earlier reductions of the
-host have then issued into the in-order pipeline. The walk then reads the tags
-one set per cycle. It issues a writeback or fold-and-writeback slot for each
-entry whose line overlaps the range and is Dirty, Accumulating or Folding.
-A Folding line is written back behind its fold, and the line stays cached as
-Clean. An in-range Evicting entry, whether its slot has issued or not, adds
-its writeback to those the FLUSH waits for. The FLUSH completion slot issues
-once all of these, and every writeback in flight when the walk ended, have
-their write responses. Requests of the host after the FLUSH are not held.
+In a slice, a legal FLUSH takes a request-buffer entry but no lock and leaves
+the intake stages after Intake 2. lam_flush counts each host's posted
+reductions from Intake 1 until their slot completes at D7, under a one-bit
+epoch per host. The FLUSH flips its host's epoch at Intake 1 and waits until
+the old epoch's count is zero. The earlier reductions of the host have then
+entered their lines, and the tags show their state.
+
+We walk one FLUSH at a time. FLUSHes of other hosts queue for the walker in
+round-robin order, and a FLUSH that has finished its walk waits for its
+write responses while the next one walks. The walker has two stages:
+
+- Stage A reads the tags of the next set from the flops and compares its
+  eight lines with the range.
+- Stage B holds one set, reads the states of its ways every cycle, and
+  offers their writebacks to D0 one at a time. A way given a new line since
+  stage A read it is dropped, because a line leaves the cache only through an
+  eviction, whose writeback is then in flight.
+
+A set with nothing to write back takes one cycle, so a walk that writes
+nothing takes 33 cycles.
+
+A way in range that is Dirty, Accumulating or Folding gets a walk writeback
+slot, which reads the line and writes it back to its entry at D7 like a READ.
+For an Accumulating line the slot also folds, so that the folded line goes to
+memory and to the entry. A Folding line is written behind its fold, which the
+spacing rule guarantees. The slot makes the entry Clean at D0, and the line
+stays cached. The walk skips no locked line, because its slot is ordered
+against the owner's slots by the pipeline like any other slot on the entry.
+The slot changes the state of an entry that may be unpinned, so the entry
+offered to D0 is kept out of the victim choice. An in-range Evicting line
+holds the walk on its set until its eviction slot has issued.
+
+Flush slots come last in the D0 priority. One that has waited seven cycles
+goes ahead of everything but a read return, so the walker and the
+completions get at least one slot in eight cycles.
+
+When its walk ends, the FLUSH adds every writeback then in flight to those it
+waits for. Once all of them have their write responses, a completion slot
+emits the ``TR_FLUSH`` record and the response. The status is
+``ST_MEM_ERR`` if an attempt of one of these writes was answered with an
+error while the FLUSH waited for it. An attempt of another writeback that
+was answered before the walk ended is not counted. lam_flush takes each attempt's outcome from the B
+channel, because lam_mreq reports a writeback done only after its reissue.
+The flags are the OR of the ``TR_WRITEBACK`` records of the walk.
+
+A Clean line is never dropped as a victim while a walk writeback of it is in
+flight, so a failed attempt always finds it cached. The failed attempt makes
+it Dirty again, and from then on it can be evicted. Its eviction writeback is
+held in lam_mreq behind the reissue, so memory ends with the cached value
+without poison. Requests of the host after the FLUSH are not held.
 
 Errors
 ------

@@ -631,9 +631,6 @@ join of the two. Its status is the first of ``ST_DECODE_ERR``,
 ``ST_REQUEST_ERR``, ``ST_ACCESS_ERR``, ``ST_MEM_ERR`` and ``ST_OK`` that
 either half has, and its flags and poison are the OR of both halves.
 
-FLUSH is not built in the RTL yet. The README lists it under known issues,
-and until then a FLUSH gets ``ST_REQUEST_ERR``.
-
 AXI4 manager
 ------------
 
