@@ -618,8 +618,10 @@ The FLUSH completes once these all hold, in both slices:
 - Every in-range line that was being evicted, and every writeback that was in
   flight when the walk ended, has its write response.
 
-The response has ``ST_MEM_ERR`` if any write that the FLUSH waited for got
-SLVERR or DECERR on either attempt, else ``ST_OK``. When a FLUSH writeback
+The response has ``ST_MEM_ERR`` if a write that the FLUSH waits for is
+answered with SLVERR or DECERR while it waits, on either attempt, else
+``ST_OK``. A failed attempt answered before the FLUSH began to wait for that
+write does not count. When a FLUSH writeback
 fails and its line is still cached, the cached copy becomes dirty again,
 without poison, because it is the only good copy. It is written back again by
 its eviction or by a later FLUSH. Memory meanwhile holds the line poisoned by
