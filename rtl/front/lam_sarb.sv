@@ -77,7 +77,7 @@ module lam_sarb
       assign set_index = hport_sarb_set[host][slice][SET_W-1:0];
       assign extent = hport_sarb_extent[host][slice];
       assign extent_held = xtbl_sarb_pending_valid && (extent == xtbl_sarb_pending_extent);
-      assign set_held = slice_sarb_set_hold[slice][set_index];
+      assign set_held = slice_sarb_set_hold[slice][SET_FIELD_W'(set_index)];
 
       assign eligible[host] = hport_sarb_valid[host][slice] && !extent_held && !set_held
           && !(hport_sarb_shared[host][slice] && pool_empty);
