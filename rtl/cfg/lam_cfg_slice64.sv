@@ -1,0 +1,10 @@
+// Build options of the slice layout: the default options with a 64-line cache.
+package lam_cfg_pkg;
+
+  localparam bit LAM_COMBINE = 1'b1;
+  localparam bit LAM_HALF = 1'b1;
+  localparam bit LAM_ECC = 1'b1;
+  localparam bit LAM_CAS128 = 1'b1;
+  localparam int unsigned LAM_CACHE_LINES = 64;
+
+endpackage

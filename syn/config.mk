@@ -1,0 +1,35 @@
+# DESIGN
+export DESIGN_NAME = lam_slice
+export DESIGN_NICKNAME = lam_slice
+export PLATFORM = asap7
+export SDC_FILE = $(dir $(DESIGN_CONFIG))lam.sdc
+
+# MACROS
+LAM_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+  fakeram7_2048x39 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach macro,$(LAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LAM_MACROS),$(LIB_DIR)/$(macro).lib)
+
+# Each macro has all of its signal pins on one long edge, on M4, so the halo
+# across that edge is the wider one.
+export MACRO_PLACE_HALO = 8 2
+
+# The macros have no layout of their own in the platform, so the GDS merge
+# leaves them as empty cells.
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+# The macros and their halos take about 30% of the core, and the standard
+# cells about 45% of the rest after hold repair.
+export DIE_AREA = 0 0 440 440
+export CORE_AREA = 2.16 2.16 437.84 437.84
+export PLACE_DENSITY = 0.50
+
+# SIGN-OFF REPORT
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_signoff.tcl
