@@ -1,0 +1,202 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+cd "$(dirname "$0")/../.."
+root=$PWD
+self=$root/dv/mutants/run.sh
+table=dv/mutants/mutants.tsv
+out=build/mutants
+jobs=${MUTANT_JOBS:-$(nproc 2>/dev/null || echo 2)}
+limit=${MUTANT_TIMEOUT:-600}
+seed=${SEED:-1}
+max_waivers=2
+
+# A caller's make settings must not leak into the runs in the copies.
+unset MAKEFLAGS MFLAGS MAKELEVEL
+
+# TABLE ACCESS
+row_of() { awk -F'\t' -v id="$1" '$1 == id' "$table"; }
+field() { cut -f"$2" <<<"$1"; }
+
+copy_tree() {
+  mkdir -p "$1"
+  rsync -a --delete --exclude /build/ --exclude /.git "$root/" "$1/"
+}
+
+# ONE TEST IN ONE TREE
+# Prints pass, fail, timeout or no-build, then the seconds taken. A run
+# whose testbench printed none of its own lines did not build. A run cut off
+# by the wall clock is a timeout and never a kill.
+run_test() {
+  local dir=$1 test=$2 begin rc log started
+  begin=$(date +%s)
+  if [ "$test" = alu-test ]; then
+    local files=""
+    grep -q 'dv/alu/alu.mk' "$dir/Makefile" || files="-f Makefile -f dv/alu/alu.mk"
+    # shellcheck disable=SC2086
+    timeout "$limit" make -C "$dir" --no-print-directory $files alu-test ALU_BUILDS=default \
+      ALU_SEED="$seed" >"$dir/alu-test.out" 2>&1
+    rc=$?
+    log=$dir/build/alu/default/sim.log
+    started=no
+    grep -qE '^alu: |watchdog: no end' "$log" 2>/dev/null && started=yes
+    if [ $rc -eq 124 ]; then
+      echo timeout
+    elif [ $started = no ]; then
+      echo no-build
+    elif [ $rc -eq 0 ]; then
+      echo pass
+    else
+      echo fail
+    fi
+  else
+    rm -f "$dir/build/dv/default/$test.result"
+    timeout "$limit" make -C "$dir" --no-print-directory "build/dv/default/$test.result" BUILD=default \
+      SEED="$seed" DV_TIMEOUT=$((limit + 60)) >"$dir/$test.out" 2>&1
+    rc=$?
+    log=$dir/build/dv/default/$test.log
+    started=no
+    grep -q "^test $test, seed" "$log" 2>/dev/null && started=yes
+    if [ $rc -eq 124 ]; then
+      echo timeout
+    elif [ $started = no ]; then
+      echo no-build
+    elif [ "$(cut -d' ' -f1 "$dir/build/dv/default/$test.result" 2>/dev/null)" = PASS ]; then
+      echo pass
+    else
+      echo fail
+    fi
+  fi
+  echo $(($(date +%s) - begin))
+}
+
+# ONE MUTANT
+# The line is looked for at its recorded number first, then as the only
+# line of the file with exactly that text.
+run_mutant() {
+  local id=$1 row file line old new test dir at count outcome seconds moved=""
+  row=$(row_of "$id")
+  file=$(field "$row" 2)
+  line=$(field "$row" 3)
+  old=$(field "$row" 6)
+  new=$(field "$row" 7)
+  test=$(field "$row" 8)
+  dir=$out/$id
+  rm -rf "$dir"
+  copy_tree "$dir"
+
+  if [ "$(sed -n "${line}p" "$dir/$file" 2>/dev/null)" = "$old" ]; then
+    at=$line
+  else
+    # A line that moved is taken at its nearest copy to the recorded place.
+    at=$(grep -nxF -- "$old" "$dir/$file" 2>/dev/null | cut -d: -f1 \
+      | awk -v want="$line" '{ d = $1 - want; if (d < 0) d = -d }
+          NR == 1 || d < best { best = d; pick = $1 } END { print pick }')
+    if [ -z "$at" ]; then
+      echo "gone 0 no line matches" >"$out/$id.status"
+      return
+    fi
+    moved=" moved to line $at"
+  fi
+
+  NEW_TEXT=$new awk -v at="$at" 'NR == at { print ENVIRON["NEW_TEXT"]; next } { print }' \
+    "$dir/$file" >"$dir/$file.mutant" && mv "$dir/$file.mutant" "$dir/$file"
+  if [ "$(sed -n "${at}p" "$dir/$file")" != "$new" ]; then
+    echo "no-build 0 the new text could not be placed" >"$out/$id.status"
+    return
+  fi
+
+  { read -r outcome; read -r seconds; } < <(run_test "$dir" "$test")
+  case $outcome in
+    pass) outcome=survived ;;
+    fail) outcome=killed ;;
+  esac
+  echo "$outcome $seconds$moved" >"$out/$id.status"
+}
+
+run_base() {
+  local test=$1 outcome seconds
+  { read -r outcome; read -r seconds; } < <(run_test "$out/base" "$test")
+  echo "$outcome $seconds" >"$out/base/$test.status"
+}
+
+case ${1:-} in
+  --one) run_mutant "$2"; exit 0 ;;
+  --base) run_base "$2"; exit 0 ;;
+esac
+
+# SELECTION
+[ -f "$table" ] || { echo "mutants: $table is missing" >&2; exit 1; }
+command -v rsync >/dev/null || { echo "mutants: rsync not found" >&2; exit 1; }
+if [ $# -gt 0 ]; then
+  ids=("$@")
+else
+  mapfile -t ids < <(awk -F'\t' '$1 ~ /^M[0-9]+$/ { print $1 }' "$table")
+fi
+[ ${#ids[@]} -gt 0 ] || { echo "mutants: no rows in $table" >&2; exit 1; }
+for id in "${ids[@]}"; do
+  row=$(row_of "$id")
+  [ -n "$row" ] || { echo "mutants: no row $id in $table" >&2; exit 1; }
+  [ "$(awk -F'\t' '{ print NF }' <<<"$row")" -eq 9 ] || { echo "mutants: row $id has not 9 fields" >&2; exit 1; }
+  [ "$(field "$row" 8)" != - ] || { echo "mutants: row $id names no test" >&2; exit 1; }
+done
+waivers=$(awk -F'\t' '$1 ~ /^M/ && $9 ~ /^waived:/' "$table" | wc -l)
+if [ "$waivers" -gt $max_waivers ]; then
+  echo "mutants: $waivers rows are waived, at most $max_waivers may be" >&2
+  exit 1
+fi
+
+# RUNS
+# The tests also run on an unmutated copy, so that a kill is only counted
+# against a test that passes without the mutant.
+start=$(date +%s)
+rm -rf "$out"
+copy_tree "$out/base"
+mapfile -t tests < <(for id in "${ids[@]}"; do field "$(row_of "$id")" 8; done | sort -u)
+{
+  for test in "${tests[@]}"; do echo "--base $test"; done
+  for id in "${ids[@]}"; do echo "--one $id"; done
+} | xargs -P "$jobs" -L 1 "$self"
+
+# RESULTS
+declare -A total=([killed]=0 [survived]=0 [no-build]=0 [gone]=0 [timeout]=0 [untested]=0)
+failed=0
+for id in "${ids[@]}"; do
+  row=$(row_of "$id")
+  file=$(field "$row" 2)
+  line=$(field "$row" 3)
+  test=$(field "$row" 8)
+  note=$(field "$row" 9)
+  read -r outcome seconds detail <"$out/$id.status" 2>/dev/null || outcome=missing
+  base=$(cut -d' ' -f1 "$out/base/$test.status" 2>/dev/null || echo missing)
+  if [[ $outcome =~ ^(killed|survived)$ ]] && [ "$base" != pass ]; then
+    detail="$test gives $base without the mutant"
+    outcome=untested
+  fi
+  verdict=""
+  case $outcome in
+    survived)
+      case $note in
+        waived:* | equivalent:*) verdict=" ($note)" ;;
+        *) verdict=" (expected to be killed)"; failed=1 ;;
+      esac
+      ;;
+    killed)
+      if [[ $note == equivalent:* ]]; then
+        verdict=" (noted as equivalent)"
+        failed=1
+      fi
+      ;;
+    no-build | gone) ;;
+    timeout | untested) failed=1 ;;
+    *) outcome=untested; detail="no result"; failed=1 ;;
+  esac
+  total[$outcome]=$((total[$outcome] + 1))
+  printf '%s %-8s %-22s %s:%s %ss%s%s\n' "$id" "$outcome" "$test" "$file" "$line" "${seconds:-0}" \
+    "${detail:+, $detail}" "$verdict"
+done
+
+echo "mutants: ${#ids[@]} mutants and ${#tests[@]} unmutated runs in $(($(date +%s) - start)) s on $jobs jobs"
+echo "${total[killed]} killed, ${total[survived]} survived, ${total[no-build]} no-build, ${total[gone]} gone," \
+  "${total[timeout]} timed out, ${total[untested]} untested"
+exit $failed
