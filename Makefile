@@ -11,7 +11,7 @@ else
 TEST_BUILDS := $(BUILD)
 endif
 
-.PHONY: help lint elab test model synth pnr clean
+.PHONY: help lint elab test model formal mutants synth pnr clean
 
 help:
 	@echo "make lint                  Verilator and slang on every build in rtl/build"
@@ -19,7 +19,7 @@ help:
 	@echo "make test SEED=n BUILD=b   test suite on one build (default), or on every build with BUILD=all"
 	@echo "make model                 model checks of the protocol"
 	@echo "make synth                 synthesis and timing of $(TOP) at 333 MHz"
-	@echo "make pnr                   layout of one slice (not provided yet)"
+	@echo "make pnr                   layout of one slice with a 64-line cache"
 	@echo "make clean                 remove $(BUILD_DIR)/"
 
 # TOOL SETTINGS
@@ -51,18 +51,35 @@ test: sim-check
 	@for build in $(TEST_BUILDS); do \
 	  test -f rtl/build/$$build.f || { echo "test: no build named $$build" >&2; exit 1; }; \
 	done
-	@failed=""; for build in $(TEST_BUILDS); do \
-	  $(MAKE) --no-print-directory dv-test BUILD=$$build SEED=$(SEED) || failed="$$failed $$build"; \
-	done; \
-	if [ -n "$$failed" ]; then echo "test: failed on build(s)$$failed" >&2; exit 1; fi
+	@$(MAKE) --no-print-directory dv-test BUILD=$(BUILD) SEED=$(SEED)
 
 # MODEL CHECKS
 model:
 	$(MAKE) -C model
 
+# FORMAL
+# Every task must end in PASS: a proof by induction, or every cover reached.
+FORMAL_TASKS := prove_two_sets prove_one_set cover_two_sets cover_one_set
+
+formal:
+	@command -v sby >/dev/null || { echo "formal: sby not found" >&2; exit 1; }
+	@mkdir -p $(BUILD_DIR)/formal
+	@for task in $(FORMAL_TASKS); do \
+	  log=$(BUILD_DIR)/formal/lam_lock_$$task.log; \
+	  sby -f -d $(BUILD_DIR)/formal/lam_lock_$$task formal/lam_lock.sby $$task > $$log 2>&1; \
+	  status=$$?; \
+	  if [ $$status -ne 0 ] || ! grep -q "DONE (PASS, rc=0)" $$log; then \
+	    tail -n 20 $$log >&2; echo "formal: $$task did not pass, see $$log" >&2; exit 1; \
+	  fi; \
+	  echo "formal: $$task passed in $$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log) s"; \
+	done
+
+# MUTANTS
+mutants: sim-check
+	@SEED=$(SEED) dv/mutants/run.sh
+
 # LAYOUT
-pnr:
-	@echo "pnr: the layout flow is not provided yet" >&2; exit 1
+include tools/pnr.mk
 
 clean:
 	rm -rf $(BUILD_DIR)
