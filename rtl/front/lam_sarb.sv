@@ -69,15 +69,20 @@ module lam_sarb
     assign pool_empty = (pool_q[slice] == '0);
 
     for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_host
-      logic                extent_held;
-      logic                set_held;
-      logic [   SET_W-1:0] set_index;
-      logic [EXTENT_W-1:0] extent;
+      logic                   extent_held;
+      logic                   set_held;
+      logic [SET_FIELD_W-1:0] set_index;
+      logic [   EXTENT_W-1:0] extent;
 
-      assign set_index = hport_sarb_set[host][slice][SET_W-1:0];
+      // Set bits above the build's cache sets are zero.
+      always_comb begin
+        set_index = '0;
+        set_index[SET_W-1:0] = hport_sarb_set[host][slice][SET_W-1:0];
+      end
+
       assign extent = hport_sarb_extent[host][slice];
       assign extent_held = xtbl_sarb_pending_valid && (extent == xtbl_sarb_pending_extent);
-      assign set_held = slice_sarb_set_hold[slice][SET_FIELD_W'(set_index)];
+      assign set_held = slice_sarb_set_hold[slice][set_index];
 
       assign eligible[host] = hport_sarb_valid[host][slice] && !extent_held && !set_held
           && !(hport_sarb_shared[host][slice] && pool_empty);
