@@ -2,29 +2,45 @@
 module lam_lock_chk
   import lam_pkg::*;
   import lam_lcache_pkg::*;
-(
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic [LOCK_ENTRIES-1:0]                  valid_q,
-    input logic [LOCK_ENTRIES-1:0][LINE_ADDR_W-1:0] line_q,
-    input logic [LOCK_ENTRIES-1:0]                  next_valid_q,
-    input logic                                     intake_lock_valid,
-    input logic [  LOCK_SET_W-1:0]                  intake_lock_set,
-    input logic [ LINE_ADDR_W-1:0]                  intake_lock_line,
-    input logic                                     intake_alloc,
-    input logic                                     intake_append,
-    input logic [  LOCK_IDX_W-1:0]                  intake_lock,
-    input logic                                     lock_intake_stall,
-    input logic                                     issue_lock_final_valid,
-    input logic [  LOCK_IDX_W-1:0]                  issue_lock_final_lock,
-    input logic                                     pipe_lock_final_valid,
-    input logic [  LOCK_IDX_W-1:0]                  pipe_lock_final_lock,
-    input logic                                     release_valid,
-    input logic [  LOCK_IDX_W-1:0]                  release_lock,
-    input logic                                     release_free,
-    input logic [             1:0]                  release_push,
-    input logic [             1:0][ LOCK_IDX_W-1:0] release_push_lock
+#(
+    parameter  int unsigned SETS    = LOCK_SETS,
+    parameter  int unsigned WAYS    = LOCK_WAYS,
+    localparam int unsigned ENTRIES = SETS * WAYS
+) (
+    // Whole records come in, and only some of their fields are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic       [    ENTRIES-1:0]                  valid_q,
+    input logic       [    ENTRIES-1:0][LINE_ADDR_W-1:0] line_q,
+    input logic       [    ENTRIES-1:0]                  next_valid_q,
+    input logic                                          intake_lock_valid,
+    input logic       [ LOCK_SET_W-1:0]                  intake_lock_set,
+    input logic       [LINE_ADDR_W-1:0]                  intake_lock_line,
+    input logic       [ RBUF_IDX_W-1:0]                  intake_lock_rbuf,
+    input lam_kind_t                                     intake_lock_kind,
+    input logic                                          intake_alloc,
+    input logic                                          intake_append,
+    input logic       [ LOCK_IDX_W-1:0]                  intake_lock,
+    input logic                                          lock_intake_stall,
+    input logic                                          issue_lock_final_valid,
+    input logic       [ LOCK_IDX_W-1:0]                  issue_lock_final_lock,
+    input logic                                          pipe_lock_final_valid,
+    input logic       [ LOCK_IDX_W-1:0]                  pipe_lock_final_lock,
+    input logic                                          lock_issue_route_valid,
+    input lam_owner_t                                    lock_issue_route,
+    input logic                                          lock_release_route_valid,
+    input lam_owner_t                                    lock_release_route,
+    input logic                                          release_valid,
+    input logic       [ LOCK_IDX_W-1:0]                  release_lock,
+    input logic                                          release_free,
+    input logic       [            1:0]                  release_push,
+    input logic       [            1:0][ LOCK_IDX_W-1:0] release_push_lock
+    /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  localparam int unsigned COUNT_W = RBUF_IDX_W + 1;
+  localparam int unsigned OWNERLESS_W = $clog2(ENTRIES + 2);
 
   default clocking @(posedge clk);
   endclocking
@@ -34,7 +50,7 @@ module lam_lock_chk
   // RELEASE QUEUE SHADOW
   // Set while an entry's owner has issued its final slot and the entry has
   // not been freed or handed over.
-  logic [LOCK_ENTRIES-1:0] releasing_q;
+  logic [ENTRIES-1:0] releasing_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -51,10 +67,89 @@ module lam_lock_chk
     end
   end
 
+  // OWNER AND WAITER SHADOW
+  // An entry is owned from a grant to its owner's final slot. Each entry
+  // counts the waiters appended to it and the waiters made owner, and each
+  // waiter keeps the append count it saw as its ticket. A grant must serve
+  // the waiter whose ticket equals the entry's served count, which is FIFO
+  // order, and the waiter then leaves after exactly that many handoffs.
+  logic       [     ENTRIES-1:0]                  owned_q;
+  logic       [     ENTRIES-1:0][    COUNT_W-1:0] appended_q;
+  logic       [     ENTRIES-1:0][    COUNT_W-1:0] served_q;
+  logic       [     ENTRIES-1:0][OWNERLESS_W-1:0] ownerless_q;
+  logic       [RBUF_ENTRIES-1:0]                  waiting_q;
+  logic       [RBUF_ENTRIES-1:0][ LOCK_IDX_W-1:0] waiter_lock_q;
+  logic       [RBUF_ENTRIES-1:0][    COUNT_W-1:0] ticket_q;
+  lam_kind_t  [RBUF_ENTRIES-1:0]                  waiter_kind_q;
+
+  logic       [             1:0]                  grant;
+  lam_owner_t [             1:0]                  route;
+
+  assign grant = {lock_release_route_valid, lock_issue_route_valid};
+  assign route = {lock_release_route, lock_issue_route};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_q <= '0;
+      appended_q <= '0;
+      served_q <= '0;
+      ownerless_q <= '0;
+      waiting_q <= '0;
+    end else begin
+      if (issue_lock_final_valid) begin
+        owned_q[issue_lock_final_lock] <= 1'b0;
+      end
+      if (pipe_lock_final_valid) begin
+        owned_q[pipe_lock_final_lock] <= 1'b0;
+      end
+      for (int port = 0; port < 2; port++) begin
+        if (grant[port]) begin
+          owned_q[route[port].lock]   <= 1'b1;
+          served_q[route[port].lock]  <= served_q[route[port].lock] + 1'b1;
+          waiting_q[route[port].rbuf] <= 1'b0;
+        end
+      end
+      if (intake_alloc) begin
+        owned_q[intake_lock] <= 1'b1;
+      end
+      if (intake_append) begin
+        appended_q[intake_lock] <= appended_q[intake_lock] + 1'b1;
+        waiting_q[intake_lock_rbuf] <= 1'b1;
+      end
+      for (int lock = 0; lock < ENTRIES; lock++) begin
+        if (valid_q[lock] && !owned_q[lock]) begin
+          ownerless_q[lock] <= (ownerless_q[lock] == '1) ? ownerless_q[lock]
+              : ownerless_q[lock] + 1'b1;
+        end else begin
+          ownerless_q[lock] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (intake_append) begin
+      waiter_lock_q[intake_lock_rbuf] <= intake_lock;
+      ticket_q[intake_lock_rbuf] <= appended_q[intake_lock];
+      waiter_kind_q[intake_lock_rbuf] <= intake_lock_kind;
+    end
+  end
+
+  // ENVIRONMENT
+  // The formal proof takes these as assumptions, so the tests check them.
+  fresh_waiter_m :
+  assume property (intake_lock_valid |-> !waiting_q[intake_lock_rbuf]);
+
+  final_from_owner_m :
+  assume property (issue_lock_final_valid |-> owned_q[issue_lock_final_lock]);
+
+  write_final_from_owner_m :
+  assume property (pipe_lock_final_valid |-> owned_q[pipe_lock_final_lock]);
+
   // AT MOST ONE ENTRY PER LINE
-  for (genvar first = 0; first < LOCK_ENTRIES; first++) begin : gen_first
-    for (genvar second = first + 1; second < LOCK_ENTRIES; second++) begin : gen_second
-      if ((first / LOCK_WAYS) == (second / LOCK_WAYS)) begin : gen_same_set
+  for (genvar first = 0; first < ENTRIES; first++) begin : gen_first
+    for (genvar second = first + 1; second < ENTRIES; second++) begin : gen_second
+      if ((first / WAYS) == (second / WAYS)) begin : gen_same_set
         one_entry_per_line_a :
         assert property (!(valid_q[first] && valid_q[second] && (line_q[first] == line_q[second])));
       end
@@ -62,20 +157,35 @@ module lam_lock_chk
   end
 
   // LINES LIVE IN THEIR HASHED SET
-  for (genvar lock = 0; lock < LOCK_ENTRIES; lock++) begin : gen_entry
-    hashed_set_a :
-    assert property (valid_q[lock] |-> (lock_set_of(
-        line_q[lock]
-    ) == LOCK_SET_W'(lock / LOCK_WAYS)));
+  // The set hash is the package's, so it holds at the package's size only.
+  for (genvar lock = 0; lock < ENTRIES; lock++) begin : gen_entry
+    if (SETS == LOCK_SETS) begin : gen_hashed
+      hashed_set_a :
+      assert property (valid_q[lock] |-> (lock_set_of(line_q[lock]) == LOCK_SET_W'(lock / WAYS)));
+    end
 
     waiter_needs_entry_a :
     assert property (next_valid_q[lock] |-> valid_q[lock]);
+
+    // NOTHING LOST
+    waiters_counted_a :
+    assert property (valid_q[lock] |-> next_valid_q[lock] == (appended_q[lock] != served_q[lock]));
+
+    // PROGRESS
+    // Each ownerless entry is in the release queue once, and the queue
+    // pops every cycle.
+    release_bound_a :
+    assert property (ownerless_q[lock] <= OWNERLESS_W'(ENTRIES));
   end
 
   // ALLOCATE, APPEND AND STALL
   alloc_free_way_a :
   assert property (intake_alloc |->
       !valid_q[intake_lock] || (release_free && (release_lock == intake_lock)));
+
+  alloc_unowned_a :
+  assert property (intake_alloc |->
+      !owned_q[intake_lock] && (appended_q[intake_lock] == served_q[intake_lock]));
 
   append_live_entry_a :
   assert property (intake_append |->
@@ -84,11 +194,13 @@ module lam_lock_chk
   alloc_or_append_a :
   assert property (intake_lock_valid |-> $onehot({intake_alloc, intake_append, lock_intake_stall}));
 
-  intake_set_a :
-  assert property (intake_lock_valid |-> (intake_lock_set == lock_set_of(intake_lock_line)));
+  if (SETS == LOCK_SETS) begin : gen_intake_hash
+    intake_set_a :
+    assert property (intake_lock_valid |-> (intake_lock_set == lock_set_of(intake_lock_line)));
+  end
 
   stall_set_full_a :
-  assert property (lock_intake_stall |-> (valid_q[intake_lock_set*LOCK_WAYS+:LOCK_WAYS] == '1));
+  assert property (lock_intake_stall |-> (valid_q[intake_lock_set*WAYS+:WAYS] == '1));
 
   // FINAL SLOTS AND RELEASE
   final_live_entry_a :
@@ -110,34 +222,77 @@ module lam_lock_chk
   assert property (release_valid && issue_lock_final_valid |->
       release_lock != issue_lock_final_lock);
 
+  // OWNERLESS FREE
+  ownerless_free_a :
+  assert property (release_free |->
+      !owned_q[release_lock] && (appended_q[release_lock] == served_q[release_lock]));
+
+  // GRANTS
+  // A grant serves the oldest waiter of its entry, once, and only after the
+  // previous owner's final slot. A handoff at D0 goes with that entry's own
+  // final slot.
+  for (genvar port = 0; port < 2; port++) begin : gen_grant
+    grant_waiter_a :
+    assert property (grant[port] |->
+        waiting_q[route[port].rbuf] && (waiter_lock_q[route[port].rbuf] == route[port].lock));
+
+    grant_oldest_a :
+    assert property (grant[port] |-> ticket_q[route[port].rbuf] == served_q[route[port].lock]);
+
+    grant_kind_a :
+    assert property (grant[port] |-> route[port].kind == waiter_kind_q[route[port].rbuf]);
+
+    grant_live_entry_a :
+    assert property (grant[port] |-> valid_q[route[port].lock] && next_valid_q[route[port].lock]);
+  end
+
+  issue_grant_own_final_a :
+  assert property (lock_issue_route_valid |->
+      issue_lock_final_valid && (lock_issue_route.lock == issue_lock_final_lock));
+
+  release_grant_unowned_a :
+  assert property (lock_release_route_valid |-> !owned_q[lock_release_route.lock]);
+
+  grants_apart_a :
+  assert property (grant == 2'b11 |-> lock_issue_route.lock != lock_release_route.lock);
+
   // KNOWN CONTROL
   control_known_a :
   assert property (!$isunknown(
-      {valid_q, next_valid_q, lock_intake_stall, intake_alloc, intake_append, release_valid}
+      {valid_q, next_valid_q, lock_intake_stall, intake_alloc, intake_append, release_valid, grant}
   ));
 
 endmodule
 
-bind lam_lock lam_lock_chk lock_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .valid_q               (valid_q),
-    .line_q                (line_q),
-    .next_valid_q          (next_valid_q),
-    .intake_lock_valid     (intake_lock_valid),
-    .intake_lock_set       (intake_lock_set),
-    .intake_lock_line      (intake_lock_line),
-    .intake_alloc          (intake_alloc),
-    .intake_append         (intake_append),
-    .intake_lock           (intake_lock),
-    .lock_intake_stall     (lock_intake_stall),
-    .issue_lock_final_valid(issue_lock_final_valid),
-    .issue_lock_final_lock (issue_lock_final_lock),
-    .pipe_lock_final_valid (pipe_lock_final_valid),
-    .pipe_lock_final_lock  (pipe_lock_final_lock),
-    .release_valid         (release_valid),
-    .release_lock          (release_lock),
-    .release_free          (release_free),
-    .release_push          (release_push),
-    .release_push_lock     (release_push_lock)
+bind lam_lock lam_lock_chk #(
+    .SETS(SETS),
+    .WAYS(WAYS)
+) lock_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .valid_q                 (valid_q),
+    .line_q                  (line_q),
+    .next_valid_q            (next_valid_q),
+    .intake_lock_valid       (intake_lock_valid),
+    .intake_lock_set         (intake_lock_set),
+    .intake_lock_line        (intake_lock_line),
+    .intake_lock_rbuf        (intake_lock_rbuf),
+    .intake_lock_kind        (intake_lock_kind),
+    .intake_alloc            (intake_alloc),
+    .intake_append           (intake_append),
+    .intake_lock             (intake_lock),
+    .lock_intake_stall       (lock_intake_stall),
+    .issue_lock_final_valid  (issue_lock_final_valid),
+    .issue_lock_final_lock   (issue_lock_final_lock),
+    .pipe_lock_final_valid   (pipe_lock_final_valid),
+    .pipe_lock_final_lock    (pipe_lock_final_lock),
+    .lock_issue_route_valid  (lock_issue_route_valid),
+    .lock_issue_route        (lock_issue_route),
+    .lock_release_route_valid(lock_release_route_valid),
+    .lock_release_route      (lock_release_route),
+    .release_valid           (release_valid),
+    .release_lock            (release_lock),
+    .release_free            (release_free),
+    .release_push            (release_push),
+    .release_push_lock       (release_push_lock)
 );

@@ -2,7 +2,10 @@
 module lam_lock
   import lam_pkg::*;
   import lam_lcache_pkg::*;
-(
+#(
+    parameter int unsigned SETS = LOCK_SETS,
+    parameter int unsigned WAYS = LOCK_WAYS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -55,21 +58,23 @@ module lam_lock
     input  lam_link_t [           1:0]                 rbuf_lock_next
 );
 
+  localparam int unsigned ENTRIES = SETS * WAYS;
+
   // ENTRIES
   // An entry lives while its line has an owner or a waiter. next holds the
   // owner's successor, a copy of the owner's link in the request buffer, so
   // a handoff needs no list read. An owner that has issued its final slot
   // with no successor stays in the release queue until the entry is freed
   // or, if a waiter was appended meanwhile, handed over.
-  logic      [LOCK_ENTRIES-1:0]                  valid_q;
-  logic      [LOCK_ENTRIES-1:0][LINE_ADDR_W-1:0] line_q;
-  logic      [LOCK_ENTRIES-1:0][ RBUF_IDX_W-1:0] tail_q;
-  logic      [LOCK_ENTRIES-1:0]                  next_valid_q;
-  lam_link_t [LOCK_ENTRIES-1:0]                  next_q;
-  logic      [LOCK_ENTRIES-1:0]                  cached_q;
-  logic      [LOCK_ENTRIES-1:0][CACHE_IDX_W-1:0] entry_q;
+  logic      [ENTRIES-1:0]                  valid_q;
+  logic      [ENTRIES-1:0][LINE_ADDR_W-1:0] line_q;
+  logic      [ENTRIES-1:0][ RBUF_IDX_W-1:0] tail_q;
+  logic      [ENTRIES-1:0]                  next_valid_q;
+  lam_link_t [ENTRIES-1:0]                  next_q;
+  logic      [ENTRIES-1:0]                  cached_q;
+  logic      [ENTRIES-1:0][CACHE_IDX_W-1:0] entry_q;
 
-  lam_link_t                                     new_link;
+  lam_link_t                                new_link;
 
   assign new_link = '{rbuf: intake_lock_rbuf, kind: intake_lock_kind};
 
@@ -80,11 +85,11 @@ module lam_lock
   logic [LOCK_IDX_W-1:0] release_lock;
   logic release_handoff;
   logic release_free;
-  logic [$clog2(LOCK_ENTRIES+2)-1:0] unused_release_count;
+  logic [$clog2(ENTRIES+2)-1:0] unused_release_count;
 
   lam_lock_mfifo #(
       .WIDTH(LOCK_IDX_W),
-      .DEPTH(LOCK_ENTRIES),
+      .DEPTH(ENTRIES),
       .PORTS(2),
       .INIT_INDEX(1'b0)
   ) release_queue (
@@ -104,26 +109,27 @@ module lam_lock
   // INTAKE 2: MATCH, ALLOCATE OR APPEND
   // An entry freed by the release queue in this cycle counts as free, so a
   // request to its line allocates again rather than joining a dead entry.
-  logic [LOCK_WAYS-1:0] way_valid;
-  logic [LOCK_WAYS-1:0] way_match;
+  logic [WAYS-1:0] way_valid;
+  logic [WAYS-1:0] way_match;
   logic [LOCK_WAY_W-1:0] match_way;
   logic [LOCK_WAY_W-1:0] free_way;
+  logic [LOCK_WAY_W-1:0] intake_way;
   logic any_free;
   logic intake_alloc;
   logic intake_append;
   logic [LOCK_IDX_W-1:0] intake_lock;
 
   always_comb begin
-    for (int way = 0; way < LOCK_WAYS; way++) begin
+    for (int way = 0; way < WAYS; way++) begin
       logic [LOCK_IDX_W-1:0] lock_index;
-      lock_index = {intake_lock_set, LOCK_WAY_W'(way)};
+      lock_index = LOCK_IDX_W'(intake_lock_set * WAYS + way);
       way_valid[way] = valid_q[lock_index] && !(release_free && (release_lock == lock_index));
       way_match[way] = way_valid[way] && (line_q[lock_index] == intake_lock_line);
     end
     match_way = '0;
     free_way  = '0;
     any_free  = 1'b0;
-    for (int way = LOCK_WAYS - 1; way >= 0; way--) begin
+    for (int way = WAYS - 1; way >= 0; way--) begin
       if (way_match[way]) begin
         match_way = LOCK_WAY_W'(way);
       end
@@ -136,7 +142,8 @@ module lam_lock
 
   assign intake_append = intake_lock_valid && (way_match != '0);
   assign intake_alloc = intake_lock_valid && (way_match == '0) && any_free;
-  assign intake_lock = {intake_lock_set, intake_append ? match_way : free_way};
+  assign intake_way = intake_append ? match_way : free_way;
+  assign intake_lock = LOCK_IDX_W'(intake_lock_set * WAYS + intake_way);
 
   assign lock_intake_stall = intake_lock_valid && (way_match == '0) && !any_free;
   assign lock_intake_owner = intake_alloc;
