@@ -1,0 +1,547 @@
+// Formal harness of the lock table at four entries, with two hosts' requests over eight lines.
+module lam_lock_formal
+  import lam_pkg::*;
+  import lam_lcache_pkg::*;
+#(
+    parameter int unsigned SETS = 2,
+    parameter int unsigned WAYS = 2,
+    parameter int unsigned LINES = 8,
+    parameter int unsigned SLOTS = 2,  // request-buffer entries per host
+    parameter int unsigned RELEASE_BOUND = SETS * WAYS - 1,  // cycles an entry goes unowned
+
+    localparam int unsigned ENTRIES = SETS * WAYS,
+    localparam int unsigned ENTRY_W = $clog2(ENTRIES),
+    localparam int unsigned LINE_NUM_W = $clog2(LINES),
+    localparam int unsigned HOSTS = 2,
+    localparam int unsigned HOST_NUM_W = $clog2(HOSTS),
+    localparam int unsigned SLOT_W = $clog2(SLOTS),
+    localparam int unsigned IDS = HOSTS * SLOTS,
+    localparam int unsigned ID_W = $clog2(IDS),
+    localparam int unsigned COUNT_W = $clog2(IDS + 1),
+    localparam int unsigned WAIT_W = $clog2(RELEASE_BOUND + 2)
+) (
+    input logic clk,
+
+    // intake 2
+    input logic                       request_valid,
+    input logic      [LINE_NUM_W-1:0] request_line,
+    input logic      [HOST_NUM_W-1:0] request_host,
+    input logic      [    SLOT_W-1:0] request_slot,
+    input lam_kind_t                  request_kind,
+
+    // final slots and write responses
+    input logic                   issue_final_valid,
+    input logic [    ENTRY_W-1:0] issue_final_lock,
+    input logic                   issue_final_fill,
+    input logic [CACHE_IDX_W-1:0] issue_final_entry,
+    input logic                   write_final_valid,
+    input logic [    ENTRY_W-1:0] write_final_lock,
+
+    // cache hints and line lookups, which no property reads
+    input logic                   hint_valid,
+    input logic [    ENTRY_W-1:0] hint_lock,
+    input logic [CACHE_IDX_W-1:0] hint_entry,
+    input logic [    ENTRY_W-1:0] issue_line_lock,
+    input logic [    ENTRY_W-1:0] miss_line_lock
+);
+
+  // RESET
+  // Reset is held in the first cycle only.
+  logic started_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  assign rst_n = started_q;
+
+  // REQUEST BUFFER LINKS
+  // The request buffer keeps one link per entry, written behind the tail
+  // and read at a handoff. The harness models IDS of them.
+  lam_link_t [IDS-1:0] link_q;
+  logic lock_rbuf_link_valid;
+  logic [RBUF_IDX_W-1:0] lock_rbuf_link_idx;
+  lam_link_t lock_rbuf_link;
+  logic [1:0][RBUF_IDX_W-1:0] lock_rbuf_next_idx;
+  lam_link_t [1:0] rbuf_lock_next;
+
+  always_ff @(posedge clk) begin
+    if (lock_rbuf_link_valid) begin
+      link_q[ID_W'(lock_rbuf_link_idx)] <= lock_rbuf_link;
+    end
+  end
+
+  assign rbuf_lock_next[0] = link_q[ID_W'(lock_rbuf_next_idx[0])];
+  assign rbuf_lock_next[1] = link_q[ID_W'(lock_rbuf_next_idx[1])];
+
+  // LOCK TABLE
+  logic [ID_W-1:0] request_id;
+  logic [LOCK_SET_W-1:0] request_set;
+  logic lock_intake_stall;
+  logic lock_intake_owner;
+  logic [LOCK_IDX_W-1:0] lock_intake_lock;
+  logic lock_issue_route_valid;
+  lam_owner_t lock_issue_route;
+  logic lock_release_route_valid;
+  lam_owner_t lock_release_route;
+  logic unused_unpin_valid;
+  logic [CACHE_IDX_W-1:0] unused_unpin_entry;
+  logic [LINE_ADDR_W-1:0] unused_issue_line;
+  logic [LINE_ADDR_W-1:0] unused_miss_line;
+
+  // Sets and ways are powers of two. The line's low bits pick its set.
+  function automatic logic [LINE_NUM_W-1:0] set_of_line(logic [LINE_NUM_W-1:0] line);
+    return line & LINE_NUM_W'(SETS - 1);
+  endfunction
+
+  function automatic logic [LINE_NUM_W-1:0] set_of_entry(logic [ENTRY_W-1:0] lock);
+    return LINE_NUM_W'(lock >> $clog2(WAYS));
+  endfunction
+
+  assign request_id  = {request_host, request_slot};
+  assign request_set = LOCK_SET_W'(set_of_line(request_line));
+
+  lam_lock #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .intake_lock_valid       (request_valid),
+      .intake_lock_line        (LINE_ADDR_W'(request_line)),
+      .intake_lock_set         (request_set),
+      .intake_lock_rbuf        (RBUF_IDX_W'(request_id)),
+      .intake_lock_kind        (request_kind),
+      .lock_intake_stall       (lock_intake_stall),
+      .lock_intake_owner       (lock_intake_owner),
+      .lock_intake_lock        (lock_intake_lock),
+      .intake_lock_hint_valid  (hint_valid),
+      .intake_lock_hint_lock   (LOCK_IDX_W'(hint_lock)),
+      .intake_lock_hint_entry  (hint_entry),
+      .issue_lock_line_lock    (LOCK_IDX_W'(issue_line_lock)),
+      .lock_issue_line         (unused_issue_line),
+      .miss_lock_line_lock     (LOCK_IDX_W'(miss_line_lock)),
+      .lock_miss_line          (unused_miss_line),
+      .issue_lock_final_valid  (issue_final_valid),
+      .issue_lock_final_lock   (LOCK_IDX_W'(issue_final_lock)),
+      .issue_lock_final_fill   (issue_final_fill),
+      .issue_lock_final_entry  (issue_final_entry),
+      .lock_issue_route_valid  (lock_issue_route_valid),
+      .lock_issue_route        (lock_issue_route),
+      .pipe_lock_final_valid   (write_final_valid),
+      .pipe_lock_final_lock    (LOCK_IDX_W'(write_final_lock)),
+      .lock_release_route_valid(lock_release_route_valid),
+      .lock_release_route      (lock_release_route),
+      .lock_tag_unpin_valid    (unused_unpin_valid),
+      .lock_tag_unpin_entry    (unused_unpin_entry),
+      .lock_rbuf_link_valid    (lock_rbuf_link_valid),
+      .lock_rbuf_link_idx      (lock_rbuf_link_idx),
+      .lock_rbuf_link          (lock_rbuf_link),
+      .lock_rbuf_next_idx      (lock_rbuf_next_idx),
+      .rbuf_lock_next          (rbuf_lock_next)
+  );
+
+  // SHADOW STATE
+  // Per lock entry: live from its allocation to its free, owned from a
+  // grant to the owner's final slot, the line it holds, and its waiters
+  // oldest first. The waiter count is the count appended minus the count
+  // served. Per request: waiting, its entry and its kind.
+  logic [ENTRIES-1:0] live_q;
+  logic [ENTRIES-1:0] owned_q;
+  logic [ENTRIES-1:0][LINE_NUM_W-1:0] entry_line_q;
+  logic [ENTRIES-1:0][COUNT_W-1:0] waiters_q;
+  logic [ENTRIES-1:0][IDS-1:0][ID_W-1:0] order_q;
+  logic [ENTRIES-1:0][WAIT_W-1:0] ownerless_q;
+  logic [IDS-1:0] waiting_q;
+  logic [IDS-1:0][ENTRY_W-1:0] waiter_entry_q;
+  lam_kind_t [IDS-1:0] waiter_kind_q;
+  logic [IDS-1:0][COUNT_W-1:0] handoffs_left_q;  // handoffs of its entry until it owns
+
+  // EVENTS OF THE CYCLE
+  logic allocate;
+  logic append;
+  logic [ENTRY_W-1:0] request_lock;
+  logic [1:0] grant;
+  lam_owner_t [1:0] route;
+  logic [1:0][ID_W-1:0] served;
+  logic [1:0][ENTRY_W-1:0] served_lock;
+  logic [1:0] final_valid;
+  logic [1:0][ENTRY_W-1:0] final_lock;
+  logic [ENTRIES-1:0] final_entry;
+  logic [ENTRIES-1:0] granted;
+  logic free;
+  logic [ENTRY_W-1:0] free_lock;
+  logic [ENTRIES-1:0] freed;
+  logic [ENTRIES-1:0] held;  // live after this cycle's free
+  logic [ENTRIES-1:0] line_match;
+
+  assign allocate = request_valid && lock_intake_owner;
+  assign append = request_valid && !lock_intake_stall && !lock_intake_owner;
+  assign request_lock = ENTRY_W'(lock_intake_lock);
+  assign grant = {lock_release_route_valid, lock_issue_route_valid};
+  assign route = {lock_release_route, lock_issue_route};
+  assign final_valid = {write_final_valid, issue_final_valid};
+  assign final_lock = {write_final_lock, issue_final_lock};
+  assign free = dut.release_free;
+  assign free_lock = ENTRY_W'(dut.release_lock);
+
+  always_comb begin
+    final_entry = '0;
+    granted = '0;
+    freed = '0;
+    for (int port = 0; port < 2; port++) begin
+      served[port] = ID_W'(route[port].rbuf);
+      served_lock[port] = waiter_entry_q[served[port]];
+      if (final_valid[port]) begin
+        final_entry[final_lock[port]] = 1'b1;
+      end
+      if (grant[port]) begin
+        granted[served_lock[port]] = 1'b1;
+      end
+    end
+    if (free) begin
+      freed[free_lock] = 1'b1;
+    end
+    held = live_q & ~freed;
+    for (int lock = 0; lock < ENTRIES; lock++) begin
+      line_match[lock] = held[lock] && (entry_line_q[lock] == request_line);
+    end
+  end
+
+  // ENVIRONMENT
+  // Intake 2 presents a request with the set of its line. A request-buffer
+  // entry is not presented again while it waits in a list. A final slot or
+  // write response comes only from an owner granted in an earlier cycle,
+  // once per owner.
+  always_comb begin
+    if (!rst_n) begin
+      assume (!request_valid && !issue_final_valid && !write_final_valid);
+    end else begin
+      if (request_valid) begin
+        assume (!waiting_q[request_id]);
+      end
+      if (issue_final_valid) begin
+        assume (live_q[issue_final_lock] && owned_q[issue_final_lock]);
+      end
+      if (write_final_valid) begin
+        assume (live_q[write_final_lock] && owned_q[write_final_lock]);
+      end
+      if (issue_final_valid && write_final_valid) begin
+        assume (issue_final_lock != write_final_lock);
+      end
+    end
+  end
+
+  // PROPERTIES
+  int unsigned busy;
+
+  always_comb begin
+    busy = 0;
+    if (rst_n) begin
+      // ownerless free: only a live entry with no owner and no waiter
+      if (free) begin
+        assert (dut.release_lock < LOCK_IDX_W'(ENTRIES));
+        assert (live_q[free_lock] && !owned_q[free_lock] && (waiters_q[free_lock] == '0));
+        assert (!granted[free_lock]);
+      end
+
+      // allocation only for a line without a live entry, into a free entry
+      // of its set
+      if (allocate) begin
+        assert (line_match == '0);
+        assert (lock_intake_lock < LOCK_IDX_W'(ENTRIES));
+        assert (!held[request_lock]);
+        assert (set_of_entry(request_lock) == set_of_line(request_line));
+      end
+
+      // append never lost: into the live entry of its line
+      if (append) begin
+        assert (lock_intake_lock < LOCK_IDX_W'(ENTRIES));
+        assert (line_match[request_lock]);
+      end
+
+      // stall only on a full set
+      if (request_valid && lock_intake_stall) begin
+        for (int lock = 0; lock < ENTRIES; lock++) begin
+          if ((set_of_entry(ENTRY_W'(lock)) == set_of_line(request_line)) && held[lock]) begin
+            busy++;
+          end
+        end
+        assert (busy == WAYS);
+        assert (line_match == '0);
+      end
+
+      // grants: the oldest waiter of the entry, never twice, one owner
+      for (int port = 0; port < 2; port++) begin
+        if (grant[port]) begin
+          assert (route[port].rbuf == RBUF_IDX_W'(served[port]));
+          assert (waiting_q[served[port]]);
+          assert (route[port].lock == LOCK_IDX_W'(served_lock[port]));
+          assert (live_q[served_lock[port]]);
+          assert (waiters_q[served_lock[port]] != '0);
+          assert (order_q[served_lock[port]][0] == served[port]);
+          assert (route[port].kind == waiter_kind_q[served[port]]);
+        end
+      end
+      if (grant[1]) begin
+        assert (!owned_q[served_lock[1]]);
+      end
+      if (grant == 2'b11) begin
+        assert (served_lock[0] != served_lock[1]);
+      end
+
+      // a handoff at D0 goes with the final slot of its own entry
+      if (grant[0]) begin
+        assert (issue_final_valid && (issue_final_lock == served_lock[0]));
+      end
+
+      // one live entry per line
+      for (int lock = 0; lock < ENTRIES; lock++) begin
+        for (int other = lock + 1; other < ENTRIES; other++) begin
+          if (live_q[lock] && live_q[other]) begin
+            assert (entry_line_q[lock] != entry_line_q[other]);
+          end
+        end
+      end
+
+      // progress: a waiter owns at the handoff its place promised, at most
+      // IDS handoffs after its append
+      for (int port = 0; port < 2; port++) begin
+        if (grant[port]) begin
+          assert (handoffs_left_q[served[port]] == COUNT_W'(1));
+        end
+      end
+      for (int id = 0; id < IDS; id++) begin
+        if (waiting_q[id]) begin
+          assert ((handoffs_left_q[id] != '0) && (handoffs_left_q[id] <= COUNT_W'(IDS)));
+        end
+      end
+
+      // progress: an ownerless entry is freed or handed over within the bound
+      for (int lock = 0; lock < ENTRIES; lock++) begin
+        assert (ownerless_q[lock] <= WAIT_W'(RELEASE_BOUND));
+      end
+    end
+  end
+
+  // REACHABILITY
+  // Each case must be reached, so that the assumptions are known not to
+  // rule it out.
+  always_comb begin
+    if (rst_n) begin
+      cover (request_valid && lock_intake_stall);
+      cover (grant[0] && (waiters_q[served_lock[0]] == COUNT_W'(1)) && append
+             && (request_lock == served_lock[0]));
+      cover (grant[1] && (waiters_q[served_lock[1]] >= COUNT_W'(2)));
+      cover (grant == 2'b11);
+      cover (write_final_valid && issue_final_valid && (grant == 2'b00));
+      cover (allocate && free && (request_lock == free_lock));
+      cover (allocate && free && (entry_line_q[free_lock] == request_line));
+      cover (waiters_q[0] == COUNT_W'(IDS));
+      cover (ownerless_q[0] == WAIT_W'(RELEASE_BOUND));
+    end
+  end
+
+  // SUPPORTING INVARIANTS
+  // These tie the lock table, its release queue and the request-buffer
+  // links to the shadow state, so that induction needs one step only.
+  // Each is a property of the design as well.
+  localparam int unsigned PTR_W = $clog2(ENTRIES);
+
+  logic [ENTRIES-1:0][2:0] queued_count;
+  logic [ENTRIES-1:0] stored_valid;  // release queue storage, oldest first
+  logic [ENTRIES-1:0][LOCK_IDX_W-1:0] stored_lock;
+  logic [IDS-1:0] listed;
+  lam_link_t [IDS-1:0] waiter_link;
+
+  always_comb begin
+    for (int id = 0; id < IDS; id++) begin
+      waiter_link[id] = '{rbuf: RBUF_IDX_W'(id), kind: waiter_kind_q[id]};
+    end
+  end
+
+  always_comb begin
+    queued_count = '0;
+    listed = '0;
+    for (int lock = 0; lock < ENTRIES; lock++) begin
+      for (int place = 0; place < IDS; place++) begin
+        if (place < waiters_q[lock]) begin
+          listed[order_q[lock][place]] = 1'b1;
+        end
+      end
+    end
+    if (dut.release_queue.head_valid_q) begin
+      queued_count[ENTRY_W'(dut.release_queue.head_q)] += 1'b1;
+    end
+    for (int slot = 0; slot < ENTRIES; slot++) begin
+      stored_valid[slot] = slot < dut.release_queue.store_count_q;
+      stored_lock[slot]  = dut.release_queue.storage_q[PTR_W'(dut.release_queue.read_ptr_q+slot)];
+      if (stored_valid[slot]) begin
+        queued_count[ENTRY_W'(stored_lock[slot])] += 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // shadow lists
+      for (int lock = 0; lock < ENTRIES; lock++) begin
+        assert (waiters_q[lock] <= COUNT_W'(IDS));
+        if (!live_q[lock]) begin
+          assert (!owned_q[lock] && (waiters_q[lock] == '0));
+        end
+        if (live_q[lock] && !owned_q[lock]) begin
+          assert (ownerless_q[lock] != '0);
+        end else begin
+          assert (ownerless_q[lock] == '0);
+        end
+        for (int place = 0; place < IDS; place++) begin
+          if (place < waiters_q[lock]) begin
+            assert (waiting_q[order_q[lock][place]]);
+            assert (waiter_entry_q[order_q[lock][place]] == ENTRY_W'(lock));
+            for (int later = place + 1; later < IDS; later++) begin
+              if (later < waiters_q[lock]) begin
+                assert (order_q[lock][place] != order_q[lock][later]);
+              end
+            end
+          end
+        end
+      end
+      for (int id = 0; id < IDS; id++) begin
+        if (waiting_q[id]) begin
+          assert (listed[id]);
+        end
+      end
+
+      // lock entries
+      for (int lock = 0; lock < ENTRIES; lock++) begin
+        assert (dut.valid_q[lock] == live_q[lock]);
+        if (live_q[lock]) begin
+          assert (set_of_entry(ENTRY_W'(lock)) == set_of_line(entry_line_q[lock]));
+          assert (dut.line_q[lock] == LINE_ADDR_W'(entry_line_q[lock]));
+          assert (dut.next_valid_q[lock] == (waiters_q[lock] != '0));
+        end
+      end
+
+      // waiter lists: head copy, tail and links
+      for (int lock = 0; lock < ENTRIES; lock++) begin
+        for (int place = 0; place < IDS; place++) begin
+          if (place < waiters_q[lock]) begin
+            assert (handoffs_left_q[order_q[lock][place]] == COUNT_W'(place + 1));
+            if (place == 0) begin
+              assert (dut.next_q[lock] == waiter_link[order_q[lock][place]]);
+            end
+            if (place == waiters_q[lock] - 1) begin
+              assert (dut.tail_q[lock] == RBUF_IDX_W'(order_q[lock][place]));
+            end else if (place < IDS - 1) begin
+              assert (link_q[order_q[lock][place]] == waiter_link[order_q[lock][place+1]]);
+            end
+          end
+        end
+      end
+
+      // release queue: each ownerless entry once, popped within the bound
+      assert (dut.release_queue.write_ptr_q
+              == PTR_W'(dut.release_queue.read_ptr_q + dut.release_queue.store_count_q));
+      assert (dut.release_queue.store_count_q < ENTRIES);
+      if (!dut.release_queue.head_valid_q) begin
+        assert (dut.release_queue.store_count_q == '0);
+      end else begin
+        assert (dut.release_queue.head_q < LOCK_IDX_W'(ENTRIES));
+      end
+      for (int slot = 0; slot < ENTRIES; slot++) begin
+        if (stored_valid[slot]) begin
+          assert (stored_lock[slot] < LOCK_IDX_W'(ENTRIES));
+        end
+      end
+      for (int lock = 0; lock < ENTRIES; lock++) begin
+        assert (queued_count[lock] == 3'(live_q[lock] && !owned_q[lock]));
+        for (int slot = 0; slot < ENTRIES; slot++) begin
+          if (stored_valid[slot] && (stored_lock[slot] == LOCK_IDX_W'(lock))) begin
+            assert (ownerless_q[lock] + slot + 1 <= RELEASE_BOUND);
+          end
+        end
+      end
+    end
+  end
+
+  // SHADOW UPDATE
+  logic [ENTRIES-1:0] live_next;
+  logic [ENTRIES-1:0] owned_next;
+  logic [ENTRIES-1:0][COUNT_W-1:0] waiters_next;
+  logic [ENTRIES-1:0][IDS-1:0][ID_W-1:0] order_next;
+
+  always_comb begin
+    live_next = live_q & ~freed;
+    owned_next = owned_q & ~final_entry;
+    waiters_next = waiters_q;
+    order_next = order_q;
+
+    for (int port = 0; port < 2; port++) begin
+      if (grant[port]) begin
+        owned_next[served_lock[port]]   = 1'b1;
+        waiters_next[served_lock[port]] = waiters_q[served_lock[port]] - 1'b1;
+        for (int place = 0; place < IDS - 1; place++) begin
+          order_next[served_lock[port]][place] = order_q[served_lock[port]][place+1];
+        end
+      end
+    end
+
+    if (allocate) begin
+      live_next[request_lock] = 1'b1;
+      owned_next[request_lock] = 1'b1;
+      waiters_next[request_lock] = '0;
+    end
+
+    if (append) begin
+      for (int place = 0; place < IDS; place++) begin
+        if (place == waiters_next[request_lock]) begin
+          order_next[request_lock][place] = request_id;
+        end
+      end
+      waiters_next[request_lock] = waiters_next[request_lock] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_q <= '0;
+      owned_q <= '0;
+      waiters_q <= '0;
+      waiting_q <= '0;
+      ownerless_q <= '0;
+    end else begin
+      live_q <= live_next;
+      owned_q <= owned_next;
+      waiters_q <= waiters_next;
+      order_q <= order_next;
+      for (int lock = 0; lock < ENTRIES; lock++) begin
+        if (live_next[lock] && !owned_next[lock]) begin
+          ownerless_q[lock] <= (ownerless_q[lock] == '1) ? ownerless_q[lock]
+              : ownerless_q[lock] + 1'b1;
+        end else begin
+          ownerless_q[lock] <= '0;
+        end
+      end
+      for (int port = 0; port < 2; port++) begin
+        if (grant[port]) begin
+          waiting_q[served[port]] <= 1'b0;
+          for (int id = 0; id < IDS; id++) begin
+            if (waiting_q[id] && (waiter_entry_q[id] == served_lock[port])) begin
+              handoffs_left_q[id] <= handoffs_left_q[id] - 1'b1;
+            end
+          end
+        end
+      end
+      if (allocate) begin
+        entry_line_q[request_lock] <= request_line;
+      end
+      if (append) begin
+        waiting_q[request_id] <= 1'b1;
+        waiter_entry_q[request_id] <= request_lock;
+        waiter_kind_q[request_id] <= request_kind;
+        handoffs_left_q[request_id] <= waiters_next[request_lock];
+      end
+    end
+  end
+
+endmodule
