@@ -1,0 +1,166 @@
+Design review
+=============
+
+The architecture plan was reviewed twice before its RTL was written, by
+reviewers who had no part in it and who read only the requirements and the
+plan. They worked concrete cases through it step by step and reported only
+faults they could show. The tables below keep each case, its severity, the fix
+now in the design (or the reason for none) and the test or run that covers it.
+
+A case marked *open* in the last column has no passing test yet. The README's
+known-issues list carries every such case.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A FETCH_ADD issues at t and writes the cache RAM at D7. A second
+       FETCH_ADD to the line issues at t+6 and reads the RAM in the cycle of
+       that write, so it gets the old word and the first add is lost.
+     - High
+     - Forwarding from D3 to D7 and from a D8 register of the last written
+       entry covers every issue distance from 1 to 7.
+     - Tests ``issue_distance`` and ``eviction_issue_distance``; the pipeline model
+   * - R2
+     - An FP add on a line issues at t and a READ, integer op, writeback or
+       walk slot on the line issues at t+1. It sees the value before the FP
+       result and may write the stale element back over it.
+     - High
+     - Spacing is set by the producer and checked at D0 for every slot kind:
+       one cycle after a single-stage op, four after an FP add, widening or
+       fold.
+     - Tests ``issue_distance_fp`` and ``fp_fill_next_owner``; the pipeline model
+   * - R3
+     - Two requests to one line are granted in consecutive cycles. The second
+       reads the lock set before the first one's append lands, overwrites the
+       tail and unlinks it. On an unlocked line both allocate.
+     - High
+     - The allocate, append or free made in Intake 2 is bypassed by line
+       address to Intake 1, and a free made by D0 in the same cycle is seen.
+     - Tests ``one_line_eight_hosts`` and ``unlocked_line_back_to_back``; the lock-table proof (``make formal``)
+   * - R4
+     - An owner alone on its line issues its final slot. Its lock entry lived
+       on until completion, so a request appended three cycles later joined an
+       entry that nothing would hand over, and hung.
+     - High
+     - A lock entry is freed when its owner issues the final slot with no
+       waiter. An entry exists only while it has an owner or a waiter.
+     - Test ``one_host_spacing``; the message model; the lock-table proof (``make formal``)
+   * - R5
+     - A FLUSH walk passes a line that another host's READ has made Folding,
+       or an in-range line chosen as victim whose writeback has not issued.
+       The FLUSH completes before the reductions reach memory.
+     - High
+     - The walk treats Folding like Accumulating. In-range Evicting entries
+       join the writebacks the FLUSH waits for.
+     - Tests ``flush_racing_fold`` and ``flush_racing_eviction``; the message model
+   * - R6
+     - A WRITE to a dirty line that was just chosen for eviction wakes as a
+       miss. The writeback and the WRITE take two write slots for one line,
+       each AW held by the other's busy slot, and the slice stops.
+     - High (hang)
+     - Write slots are ordered by reservation. An AW is held only by an older
+       busy slot to the same line.
+     - Test ``write_to_victim``; the message model
+   * - R7
+     - Eight hosts keep eight counters of one cache set locked. A miss to a
+       ninth line of the set never finds a way, and neither does an extent
+       update whose drain includes it.
+     - High (starvation)
+     - A miss that has waited 64 cycles for a way holds its cache set. No new
+       request to that set is granted until the miss has its way.
+     - Test ``set_pressure`` (progress bound); the message model shows the hold adds no deadlock
+   * - R8
+     - Poison lived only in the cache. A READ miss with SLVERR installs
+       nothing, so its waiters re-read memory and may get good data. A
+       poisoned clean line is dropped at eviction. A writeback with SLVERR
+       leaves stale data without poison.
+     - High
+     - Poison is stored in memory through WUSER. A fill with an error installs
+       the line Dirty and poisoned. A READ miss with an error keeps its lock
+       and writes the line back poisoned before ownership passes. A
+       double-bit ECC error makes the line Dirty and poisoned. A writeback
+       with an error is issued once more with poison set.
+     - Tests ``fill_error``, ``read_miss_error`` and ``writeback_error``
+   * - R9
+     - Posted reductions over a buffer larger than the cache need an
+       accumulating victim on every fill, and two writeback slots held about
+       40 cycles each give 0.05 lines per cycle.
+     - Medium
+     - Writebacks may take any free write slot. Request writes may not take
+       the last two.
+     - Test ``posted_stream`` (figure printed, no requirement)
+   * - R10
+     - The D0 loop (oldest-first select among 256 ready entries, cache state
+       read, waiter pop, successor marked ready) is about 28 gate levels
+       against about 24 in 3.0 ns.
+     - High (clock)
+     - Owners issue from a per-slice ready FIFO. Each lock entry keeps its
+       line's cache state and its head waiter's next pointer, so the handoff
+       pushes the successor without a wide select.
+     - Tests ``hot_line``, ``target_hot_line`` and ``target_hit_latency``; ``make synth``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A line holds FP32 values in elements 0 to 7 and integers in 8 to 15.
+       A FADD.F32.P masked to elements 0 to 7 widens the whole line, and the
+       fold turns the integer -1 in element 8 into the canonical NaN.
+     - High (data)
+     - Each accumulating entry keeps a touched-element mask. Untouched
+       elements stay as raw bits, an element is widened at its first
+       contribution, and the fold returns the others unchanged and without
+       flags.
+     - Test ``posted_ops`` (mixed line); the ALU unit testbench
+   * - S2
+     - A READ miss with SLVERR writes line L back poisoned. A later partial
+       WRITE miss to L sends eight strobes with WUSER low, and a memory that
+       stores WUSER as sent clears the poison of 56 bad bytes.
+     - High (data)
+     - The memory contract states that a write with partial strobes ORs
+       WUSER into the stored poison and only a full-strobe write replaces it.
+     - Tests ``partial_write_poisoned`` and ``poison_rewrite_partial_write``
+   * - S3
+     - A writeback of L is in flight and a WRITE to L waits behind it with its
+       data at the head of a write-data FIFO. A WRITE to M is sent and takes
+       L's data from the FIFO. Sending AWs in FIFO order instead hangs when
+       the writeback must be reissued.
+     - High
+     - Write data is held per write slot and read in the order AWs are sent.
+       A reissue takes its beat from its own slot.
+     - Tests ``writeback_error_write_queued`` and ``write_data_by_slot``
+   * - S4
+     - Sixty-four READ misses return SLVERR in consecutive cycles. Each needs
+       a write slot for its poison write, but read returns may not wait.
+     - High (data or hang)
+     - The return slot records the poisoned response. The owner keeps its
+       lock and queues for a second slot that waits for a write slot, and
+       ownership passes at that write's response.
+     - Tests ``read_errors_back_to_back`` and ``read_errors_without_write_slot``
+   * - S5
+     - A writeback fails, and its reissue with poison set fails too. The slot
+       is freed, and the next read of the line returns the stale memory value
+       as good data.
+     - High (data)
+     - A second failure puts the slice in containment. Every later memory
+       read of that slice returns poison until reset.
+     - Tests ``persistent_write_errors`` and ``writes_failing_twice``
