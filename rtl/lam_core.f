@@ -19,6 +19,7 @@ alu/lam_alu_fp.sv
 alu/lam_alu.sv
 // slice: memory manager and responses (memory/response designer)
 slice/lam_mreq_arb.sv
+slice/lam_mreq_issue.sv
 slice/lam_mreq_rd.sv
 slice/lam_mreq_wr.sv
 slice/lam_mreq.sv

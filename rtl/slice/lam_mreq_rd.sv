@@ -85,16 +85,8 @@ module lam_mreq_rd
   logic [RD_SLOTS-1:0] write_waits_q;
 
   logic [RD_SLOTS-1:0] eligible;
-  logic pick_ready;
-  logic grant_valid;
-  logic [RD_SLOTS-1:0] grant;
-  logic [RD_SLOT_W-1:0] grant_index;
   logic [RD_SLOTS-1:0] pick_onehot;
-  logic pick_valid_q;
-  logic [RD_SLOT_W-1:0] pick_slot_q;
-  logic ar_advance;
-  logic arvalid_q;
-  lam_axi_ax_t ar_q;
+  logic [RD_SLOT_W-1:0] pick_slot;
 
   // SLOT RESERVATION
   always_comb begin
@@ -198,60 +190,21 @@ module lam_mreq_rd
   end
 
   // AR ISSUE
-  // Round-robin over the eligible slots, then one register stage before the
-  // AR output register to keep the 64-way pick off the address mux.
   assign eligible = busy_q & ~issued_q & ~hold_valid_q;
 
-  lam_mreq_arb #(
+  lam_mreq_issue #(
       .N(RD_SLOTS)
-  ) issue_arb (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .request     (eligible),
-      .grant_enable(pick_ready),
-      .grant_valid (grant_valid),
-      .grant       (grant),
-      .grant_index (grant_index)
+  ) ar_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .eligible   (eligible),
+      .pick_onehot(pick_onehot),
+      .pick_slot  (pick_slot),
+      .pick_line  ({line_q[pick_slot], SLICE_BIT_VALUE}),
+      .ax_valid   (axi_arvalid),
+      .ax_ready   (axi_arready),
+      .ax         (axi_ar)
   );
-
-  assign ar_advance  = !arvalid_q || axi_arready;
-  assign pick_ready  = !pick_valid_q || ar_advance;
-  assign pick_onehot = pick_ready ? grant : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pick_valid_q <= 1'b0;
-      pick_slot_q  <= '0;
-    end else if (pick_ready) begin
-      pick_valid_q <= grant_valid;
-      if (grant_valid) begin
-        pick_slot_q <= grant_index;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arvalid_q <= 1'b0;
-    end else if (ar_advance) begin
-      arvalid_q <= pick_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_advance && pick_valid_q) begin
-      ar_q <= '{
-          id: pick_slot_q,
-          addr: {line_q[pick_slot_q], SLICE_BIT_VALUE, LINE_OFFSET_W'(0)},
-          len: 8'd0,
-          size: AXI_SIZE_64B,
-          burst: AXI_BURST_INCR
-      };
-    end
-  end
-
-  assign axi_arvalid = arvalid_q;
-  assign axi_ar = ar_q;
 
   // R CAPTURE
   // RREADY stays low in reset and high after it.

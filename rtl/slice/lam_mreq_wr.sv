@@ -124,16 +124,8 @@ module lam_mreq_wr
   logic [WR_SLOTS-1:0] reissue_onehot;
 
   logic [WR_SLOTS-1:0] eligible;
-  logic pick_ready;
-  logic grant_valid;
-  logic [WR_SLOTS-1:0] grant;
-  logic [WR_SLOT_W-1:0] grant_index;
   logic [WR_SLOTS-1:0] pick_onehot;
-  logic pick_valid_q;
-  logic [WR_SLOT_W-1:0] pick_slot_q;
-  logic aw_advance;
-  logic awvalid_q;
-  lam_axi_ax_t aw_q;
+  logic [WR_SLOT_W-1:0] pick_slot;
 
   // SLOT RESERVATION
   // The lowest free slot is offered every cycle. Request writes leave the
@@ -347,63 +339,25 @@ module lam_mreq_wr
   );
 
   // AW ISSUE
-  // Round-robin over the slots with data and no older busy access to their
-  // line. A register stage sits between the pick and the AW output register.
+  // A slot may go once it has its data and no older busy access to its line.
   for (genvar slot = 0; slot < WR_SLOTS; slot++) begin : gen_eligible
     assign eligible[slot] = busy_q[slot] && data_valid_q[slot] && !issued_q[slot]
         && !pred_valid_q[slot] && !count_onehot[slot] && (read_wait_q[slot] == '0);
   end
 
-  lam_mreq_arb #(
+  lam_mreq_issue #(
       .N(WR_SLOTS)
-  ) issue_arb (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .request     (eligible),
-      .grant_enable(pick_ready),
-      .grant_valid (grant_valid),
-      .grant       (grant),
-      .grant_index (grant_index)
+  ) aw_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .eligible   (eligible),
+      .pick_onehot(pick_onehot),
+      .pick_slot  (pick_slot),
+      .pick_line  ({line_q[pick_slot], SLICE_BIT_VALUE}),
+      .ax_valid   (axi_awvalid),
+      .ax_ready   (axi_awready),
+      .ax         (axi_aw)
   );
-
-  assign aw_advance  = !awvalid_q || axi_awready;
-  assign pick_ready  = !pick_valid_q || aw_advance;
-  assign pick_onehot = pick_ready ? grant : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pick_valid_q <= 1'b0;
-      pick_slot_q  <= '0;
-    end else if (pick_ready) begin
-      pick_valid_q <= grant_valid;
-      if (grant_valid) begin
-        pick_slot_q <= grant_index;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      awvalid_q <= 1'b0;
-    end else if (aw_advance) begin
-      awvalid_q <= pick_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (aw_advance && pick_valid_q) begin
-      aw_q <= '{
-          id: pick_slot_q,
-          addr: {line_q[pick_slot_q], SLICE_BIT_VALUE, LINE_OFFSET_W'(0)},
-          len: 8'd0,
-          size: AXI_SIZE_64B,
-          burst: AXI_BURST_INCR
-      };
-    end
-  end
-
-  assign axi_awvalid = awvalid_q;
-  assign axi_aw = aw_q;
 
   // W ORDER
   // Slots enter this queue when their AW is accepted, so W never leads AW
@@ -414,9 +368,9 @@ module lam_mreq_wr
   ) w_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (awvalid_q && axi_awready),
+      .in_valid (axi_awvalid && axi_awready),
       .in_ready (w_queue_ready),
-      .in_data  (aw_q.id),
+      .in_data  (axi_aw.id),
       .out_valid(w_queue_valid),
       .out_ready(w_advance),
       .out_data (w_queue_slot),
