@@ -139,6 +139,21 @@ module tb_alu;
     end
   end
 
+  // FP LANE ENABLES
+  // A known FP slot must give every lane a known write enable. The merge
+  // skips a lane whose enable is X in simulation, but gates may not.
+  always @(negedge clk) begin
+    if (rst_n && pipe_alu_valid_d3 === 1'b1
+        && !$isunknown({pipe_alu_ctl_d3, pipe_alu_line_d3.touched})
+        && $isunknown({dut.fp.write_low, dut.fp.write_high})) begin
+      errors++;
+      if (errors <= 20) begin
+        $error("%s: unknown FP lane enable, low %b high %b", stage[3].group, dut.fp.write_low,
+               dut.fp.write_high);
+      end
+    end
+  end
+
   // STIMULUS HELPERS
   function automatic logic [63:0] random64();
     return {$urandom(), $urandom()};
