@@ -5,9 +5,11 @@ cd "$(dirname "$0")/../.."
 root=$PWD
 self=$root/dv/mutants/run.sh
 table=dv/mutants/mutants.tsv
+proofs=dv/mutants/proofs
 out=build/mutants
 jobs=${MUTANT_JOBS:-$(nproc 2>/dev/null || echo 2)}
 limit=${MUTANT_TIMEOUT:-600}
+proof_limit=${MUTANT_PROOF_TIMEOUT:-1800}
 seed=${SEED:-1}
 max_waivers=2
 
@@ -70,11 +72,51 @@ run_test() {
   echo $(($(date +%s) - begin))
 }
 
+# ONE PROOF IN ONE TREE
+# Prints proved, unproved or timeout, then the seconds taken. A proof reads
+# the unmutated design from gold/ and the mutated copy from gate/. A Yosys
+# script passes if it leaves no equivalence unproven, and a SymbiYosys file
+# if every one of its tasks passes.
+run_proof() {
+  local dir=$1 name=$2 begin rc tasks passed work=$1/proof
+  begin=$(date +%s)
+  rm -rf "$work"
+  mkdir -p "$work"
+  ln -s "$root/$out/base/rtl" "$work/gold"
+  ln -s "$dir/rtl" "$work/gate"
+  ln -s "$root/$proofs" "$work/proofs"
+  if [ -f "$proofs/$name.sby" ]; then
+    tasks=$(sby --dumptasks "$proofs/$name.sby" | wc -l)
+    # Two processes at a time, since the runner already runs one row per core.
+    (cd "$work" && timeout "$proof_limit" sby -f -j 2 --prefix run "proofs/$name.sby") >"$work/proof.log" 2>&1
+    rc=$?
+    passed=$(grep -c 'DONE (PASS, rc=0)' "$work/proof.log")
+    if [ "$tasks" -eq 0 ] || [ "$passed" -ne "$tasks" ]; then
+      [ "$rc" -ne 0 ] || rc=1
+    fi
+  else
+    (cd "$work" && timeout "$proof_limit" yosys -q -l proof.log -s "proofs/$name.ys") >"$work/yosys.out" 2>&1
+    rc=$?
+    if ! grep -qE 'Of those cells [1-9][0-9]* are proven and 0 are unproven' "$work/proof.log"; then
+      [ "$rc" -ne 0 ] || rc=1
+    fi
+  fi
+  if [ "$rc" -eq 124 ]; then
+    echo timeout
+  elif [ "$rc" -eq 0 ]; then
+    echo proved
+  else
+    echo unproved
+  fi
+  echo $(($(date +%s) - begin))
+}
+
 # ONE MUTANT
 # The line is looked for at its recorded number first, then as the only
-# line of the file with exactly that text.
+# line of the file with exactly that text. A text found on several lines
+# away from the recorded number needs the table updated.
 run_mutant() {
-  local id=$1 row file line old new test dir at count outcome seconds moved=""
+  local id=$1 row file line old new test dir at matches outcome seconds moved=""
   row=$(row_of "$id")
   file=$(field "$row" 2)
   line=$(field "$row" 3)
@@ -88,14 +130,12 @@ run_mutant() {
   if [ "$(sed -n "${line}p" "$dir/$file" 2>/dev/null)" = "$old" ]; then
     at=$line
   else
-    # A line that moved is taken at its nearest copy to the recorded place.
-    at=$(grep -nxF -- "$old" "$dir/$file" 2>/dev/null | cut -d: -f1 \
-      | awk -v want="$line" '{ d = $1 - want; if (d < 0) d = -d }
-          NR == 1 || d < best { best = d; pick = $1 } END { print pick }')
-    if [ -z "$at" ]; then
-      echo "gone 0 no line matches" >"$out/$id.status"
+    mapfile -t matches < <(grep -nxF -- "$old" "$dir/$file" 2>/dev/null | cut -d: -f1)
+    if [ ${#matches[@]} -ne 1 ]; then
+      echo "gone 0 ${#matches[@]} lines match away from line $line" >"$out/$id.status"
       return
     fi
+    at=${matches[0]}
     moved=" moved to line $at"
   fi
 
@@ -106,7 +146,11 @@ run_mutant() {
     return
   fi
 
-  { read -r outcome; read -r seconds; } < <(run_test "$dir" "$test")
+  if [[ $test == proof:* ]]; then
+    { read -r outcome; read -r seconds; } < <(run_proof "$root/$dir" "${test#proof:}")
+  else
+    { read -r outcome; read -r seconds; } < <(run_test "$dir" "$test")
+  fi
   case $outcome in
     pass) outcome=survived ;;
     fail) outcome=killed ;;
@@ -128,6 +172,9 @@ esac
 # SELECTION
 [ -f "$table" ] || { echo "mutants: $table is missing" >&2; exit 1; }
 command -v rsync >/dev/null || { echo "mutants: rsync not found" >&2; exit 1; }
+for tool in yosys sby bitwuzla; do
+  command -v $tool >/dev/null || { echo "mutants: $tool not found, so no proof can run" >&2; exit 1; }
+done
 if [ $# -gt 0 ]; then
   ids=("$@")
 else
@@ -138,7 +185,12 @@ for id in "${ids[@]}"; do
   row=$(row_of "$id")
   [ -n "$row" ] || { echo "mutants: no row $id in $table" >&2; exit 1; }
   [ "$(awk -F'\t' '{ print NF }' <<<"$row")" -eq 9 ] || { echo "mutants: row $id has not 9 fields" >&2; exit 1; }
-  [ "$(field "$row" 8)" != - ] || { echo "mutants: row $id names no test" >&2; exit 1; }
+  test=$(field "$row" 8)
+  [ "$test" != - ] || { echo "mutants: row $id names no test" >&2; exit 1; }
+  if [[ $test == proof:* ]] && [ ! -f "$proofs/${test#proof:}.ys" ] && [ ! -f "$proofs/${test#proof:}.sby" ]; then
+    echo "mutants: row $id names $test, but $proofs has no script of that name" >&2
+    exit 1
+  fi
 done
 waivers=$(awk -F'\t' '$1 ~ /^M/ && $9 ~ /^waived:/' "$table" | wc -l)
 if [ "$waivers" -gt $max_waivers ]; then
@@ -152,14 +204,16 @@ fi
 start=$(date +%s)
 rm -rf "$out"
 copy_tree "$out/base"
-mapfile -t tests < <(for id in "${ids[@]}"; do field "$(row_of "$id")" 8; done | sort -u)
+mapfile -t tests < <(for id in "${ids[@]}"; do field "$(row_of "$id")" 8; done | grep -v '^proof:' | sort -u)
 {
   for test in "${tests[@]}"; do echo "--base $test"; done
   for id in "${ids[@]}"; do echo "--one $id"; done
 } | xargs -P "$jobs" -L 1 "$self"
 
 # RESULTS
-declare -A total=([killed]=0 [survived]=0 [no-build]=0 [gone]=0 [timeout]=0 [untested]=0)
+# A row passes if its test kills the mutant, its proof shows the copy equal
+# to the design, or its note waives it. Every other outcome fails the run.
+declare -A total=([killed]=0 [equivalent]=0 [waived]=0 [survived]=0 [failed]=0)
 failed=0
 for id in "${ids[@]}"; do
   row=$(row_of "$id")
@@ -168,35 +222,32 @@ for id in "${ids[@]}"; do
   test=$(field "$row" 8)
   note=$(field "$row" 9)
   read -r outcome seconds detail <"$out/$id.status" 2>/dev/null || outcome=missing
-  base=$(cut -d' ' -f1 "$out/base/$test.status" 2>/dev/null || echo missing)
-  if [[ $outcome =~ ^(killed|survived)$ ]] && [ "$base" != pass ]; then
-    detail="$test gives $base without the mutant"
-    outcome=untested
+  if [[ $outcome =~ ^(unproved|timeout)$ ]] && [[ $test == proof:* ]]; then
+    detail="log $out/$id/proof/proof.log"
   fi
-  verdict=""
-  case $outcome in
-    survived)
-      case $note in
-        waived:* | equivalent:*) verdict=" ($note)" ;;
-        *) verdict=" (expected to be killed)"; failed=1 ;;
-      esac
-      ;;
-    killed)
-      if [[ $note == equivalent:* ]]; then
-        verdict=" (noted as equivalent)"
-        failed=1
-      fi
-      ;;
-    no-build | gone) ;;
-    timeout | untested) failed=1 ;;
-    *) outcome=untested; detail="no result"; failed=1 ;;
+  if [[ $test != proof:* ]] && [[ $outcome =~ ^(killed|survived)$ ]]; then
+    base=$(cut -d' ' -f1 "$out/base/$test.status" 2>/dev/null || echo missing)
+    if [ "$base" != pass ]; then
+      detail="$test gives $base without the mutant"
+      outcome=untested
+    fi
+  fi
+  case $outcome:$note in
+    killed:equivalent:*) verdict=failed detail="killed, but noted as equivalent" ;;
+    killed:*) verdict=killed ;;
+    proved:equivalent:*) verdict=equivalent ;;
+    proved:*) verdict=failed detail="proved, but not noted as equivalent" ;;
+    survived:waived:*) verdict=waived ;;
+    survived:*) verdict=survived ;;
+    *) verdict=failed detail="$outcome${detail:+, $detail}" ;;
   esac
-  total[$outcome]=$((total[$outcome] + 1))
-  printf '%s %-8s %-22s %s:%s %ss%s%s\n' "$id" "$outcome" "$test" "$file" "$line" "${seconds:-0}" \
-    "${detail:+, $detail}" "$verdict"
+  [[ $verdict =~ ^(killed|equivalent|waived)$ ]] || failed=1
+  total[$verdict]=$((total[$verdict] + 1))
+  printf '%s %-10s %-22s %s:%s %ss%s\n' "$id" "$verdict" "$test" "$file" "$line" "${seconds:-0}" \
+    "${detail:+, $detail}"
 done
 
 echo "mutants: ${#ids[@]} mutants and ${#tests[@]} unmutated runs in $(($(date +%s) - start)) s on $jobs jobs"
-echo "${total[killed]} killed, ${total[survived]} survived, ${total[no-build]} no-build, ${total[gone]} gone," \
-  "${total[timeout]} timed out, ${total[untested]} untested"
+echo "mutants: ${total[killed]} killed, ${total[equivalent]} equivalent (proved), ${total[waived]} waived," \
+  "${total[survived]} survived, ${total[failed]} failed to run"
 exit $failed
