@@ -599,6 +599,34 @@ backpressured does not stop requests already queued for the other slice. A
 host that stops taking responses fills only its entries and throttles
 only itself: other hosts keep their reserve and the remaining shared entries.
 
+Cache replacement
+-----------------
+
+Each slice caches lines in a set-associative cache of 8 ways. A 256-line slice
+has 32 sets and a 64-line slice has 8, and the set of a line is PA[11:7] or
+PA[9:7]. READ and WRITE misses do not allocate a way. An atomic or posted op
+that misses allocates one when the slice chooses its victim.
+
+Each set keeps a pseudo-LRU tree of seven bits. Node 0 chooses between ways 0
+to 3 (0) and ways 4 to 7 (1). Nodes 1 and 2 choose between the two pairs of
+the lower and upper half, and nodes 3 to 6 between the two ways of pairs 0 to
+3. The bits are 0 after reset. A way is touched when a request that becomes
+the owner of its line finds the line Clean, Dirty, Accumulating or Folding,
+and when it is chosen as a victim. A touch sets each node on the path to the
+way so that it points away from the way. For way w (bits w2 w1 w0), node 0
+becomes not w2, node 1+w2 becomes not w1, and node 3+2*w2+w1 becomes not w0.
+The other nodes keep their values. Touches take effect in the order in which
+the slice takes in owners and chooses victims, which for requests sent one at
+a time is request order.
+
+The victim is chosen among the ways of the set that are not locked, not
+Filling, Folding or Evicting, and not being written back by a FLUSH walk. If
+one of them holds no line, the lowest-numbered such way is taken. Otherwise
+the tree is followed from node 0, and at each node the side that the node
+points to is taken unless that side holds no candidate way. A miss that finds
+no candidate waits and tries again. A dirty or accumulating victim is written
+back (``TR_WRITEBACK`` with op 0) and a clean one is dropped without a record.
+
 Flush
 -----
 
