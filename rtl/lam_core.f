@@ -1,11 +1,11 @@
 lam_pkg.sv
-// common (infra)
+// common
 common/lam_rst_sync.sv
 common/lam_fifo.sv
 common/lam_rr_arb.sv
 common/lam_ram_1r1w.sv
 common/lam_ram_1rw.sv
-// alu (ALU designer)
+// alu
 alu/lam_alu_pkg.sv
 alu/lam_alu_lzc.sv
 alu/lam_alu_int_lane.sv
@@ -17,14 +17,14 @@ alu/lam_alu_fadd.sv
 alu/lam_alu_fp_lane.sv
 alu/lam_alu_fp.sv
 alu/lam_alu.sv
-// slice: memory manager and responses (memory/response designer)
+// slice: memory manager and responses
 slice/lam_mreq_arb.sv
 slice/lam_mreq_issue.sv
 slice/lam_mreq_rd.sv
 slice/lam_mreq_wr.sv
 slice/lam_mreq.sv
 slice/lam_resp.sv
-// slice: core (slice designer)
+// slice: core
 slice/lam_lcache_pkg.sv
 slice/lam_secded_pkg.sv
 slice/lam_secded_enc.sv
@@ -39,7 +39,7 @@ slice/lam_lcache_issue.sv
 slice/lam_lcache_pipe.sv
 slice/lam_flush.sv
 slice/lam_slice.sv
-// front end and top (front designer)
+// front end and top
 front/lam_hport.sv
 front/lam_sarb.sv
 front/lam_xtbl.sv
