@@ -1,6 +1,7 @@
 // Assertions for lam_sarb.
 module lam_sarb_chk
   import lam_pkg::*;
+  import lam_lcache_pkg::*;
 #(
     parameter int unsigned LAM_CACHE_LINES = 256,
     localparam int unsigned SHARED_ENTRIES = RBUF_ENTRIES - NUM_HOSTS * HOST_RESERVE,
@@ -18,6 +19,7 @@ module lam_sarb_chk
     input logic                                            xtbl_sarb_pending_valid,
     input logic           [  EXTENT_W-1:0]                 xtbl_sarb_pending_extent,
     input logic           [NUM_SLICES-1:0][          31:0] slice_sarb_set_hold,
+    input logic           [NUM_SLICES-1:0][ LOCK_SETS-1:0] slice_sarb_lock_full,
     input logic           [NUM_SLICES-1:0]                 sarb_slice_valid,
     input lam_slice_req_t [NUM_SLICES-1:0]                 sarb_slice_req,
     input logic           [NUM_SLICES-1:0]                 slice_sarb_ready,
@@ -54,6 +56,11 @@ module lam_sarb_chk
 
       no_grant_held_set_a :
       assert property (grant[host] |-> !slice_sarb_set_hold[slice][head.addr[SET_LSB+:SET_W]]);
+
+      no_grant_full_lock_set_a :
+      assert property (grant[host] |-> !slice_sarb_lock_full[slice][lock_set_of(
+          head.addr[LINE_OFFSET_W+:LINE_ADDR_W]
+      )]);
 
       no_grant_empty_pool_a :
       assert property (grant[host] && hport_sarb_shared[host][slice] |-> pool[slice] != '0);
@@ -117,6 +124,7 @@ bind lam_sarb lam_sarb_chk #(
     .xtbl_sarb_pending_valid (xtbl_sarb_pending_valid),
     .xtbl_sarb_pending_extent(xtbl_sarb_pending_extent),
     .slice_sarb_set_hold     (slice_sarb_set_hold),
+    .slice_sarb_lock_full    (slice_sarb_lock_full),
     .sarb_slice_valid        (sarb_slice_valid),
     .sarb_slice_req          (sarb_slice_req),
     .slice_sarb_ready        (slice_sarb_ready),

@@ -1,6 +1,7 @@
 // Slice arbiter: one age-weighted round-robin grant per slice per cycle.
 module lam_sarb
   import lam_pkg::*;
+  import lam_lcache_pkg::*;
 #(
     parameter int unsigned LAM_CACHE_LINES = 256,
     localparam int unsigned SET_FIELD_W = 5
@@ -13,6 +14,7 @@ module lam_sarb
     input  lam_host_req_t [NUM_HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_req,
     input  logic          [NUM_HOSTS-1:0][NUM_SLICES-1:0][   EXTENT_W-1:0] hport_sarb_extent,
     input  logic          [NUM_HOSTS-1:0][NUM_SLICES-1:0][SET_FIELD_W-1:0] hport_sarb_set,
+    input  logic          [NUM_HOSTS-1:0][NUM_SLICES-1:0][ LOCK_SET_W-1:0] hport_sarb_lock_set,
     input  logic          [NUM_HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_shared,
     input  logic          [NUM_HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_release,
     output logic          [NUM_HOSTS-1:0][NUM_SLICES-1:0]                  sarb_hport_grant,
@@ -22,10 +24,11 @@ module lam_sarb
     input logic [EXTENT_W-1:0] xtbl_sarb_pending_extent,
 
     // SLICES
-    input  logic           [NUM_SLICES-1:0][31:0] slice_sarb_set_hold,
-    output logic           [NUM_SLICES-1:0]       sarb_slice_valid,
-    output lam_slice_req_t [NUM_SLICES-1:0]       sarb_slice_req,
-    input  logic           [NUM_SLICES-1:0]       slice_sarb_ready
+    input  logic           [NUM_SLICES-1:0][         31:0] slice_sarb_set_hold,
+    input  logic           [NUM_SLICES-1:0][LOCK_SETS-1:0] slice_sarb_lock_full,
+    output logic           [NUM_SLICES-1:0]                sarb_slice_valid,
+    output lam_slice_req_t [NUM_SLICES-1:0]                sarb_slice_req,
+    input  logic           [NUM_SLICES-1:0]                slice_sarb_ready
 );
 
   localparam int unsigned CACHE_SETS = LAM_CACHE_LINES / CACHE_WAYS;
@@ -65,12 +68,14 @@ module lam_sarb
 
     // ELIGIBILITY
     // A head is held while its extent has an update pending, while its cache
-    // set is held by the slice, and while it needs a shared entry and none is free.
+    // set is held by the slice, while its lock set has no free way, and while
+    // it needs a shared entry and none is free.
     assign pool_empty = (pool_q[slice] == '0);
 
     for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_host
       logic                   extent_held;
       logic                   set_held;
+      logic                   lock_full;
       logic [SET_FIELD_W-1:0] set_index;
       logic [   EXTENT_W-1:0] extent;
 
@@ -83,8 +88,9 @@ module lam_sarb
       assign extent = hport_sarb_extent[host][slice];
       assign extent_held = xtbl_sarb_pending_valid && (extent == xtbl_sarb_pending_extent);
       assign set_held = slice_sarb_set_hold[slice][set_index];
+      assign lock_full = slice_sarb_lock_full[slice][hport_sarb_lock_set[host][slice]];
 
-      assign eligible[host] = hport_sarb_valid[host][slice] && !extent_held && !set_held
+      assign eligible[host] = hport_sarb_valid[host][slice] && !extent_held && !set_held && !lock_full
           && !(hport_sarb_shared[host][slice] && pool_empty);
 
       // Age of the waiting head, saturating at the threshold.

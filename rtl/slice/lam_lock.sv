@@ -19,6 +19,9 @@ module lam_lock
     output logic                        lock_intake_owner,
     output logic      [ LOCK_IDX_W-1:0] lock_intake_lock,
 
+    // lock sets with no free way
+    output logic [SETS-1:0] lock_sarb_set_full,
+
     // cache entry of the line
     input logic                   intake_lock_hint_valid,
     input logic [ LOCK_IDX_W-1:0] intake_lock_hint_lock,
@@ -146,6 +149,21 @@ module lam_lock
   assign intake_lock = LOCK_IDX_W'(intake_lock_set * WAYS + intake_way);
 
   assign lock_intake_stall = intake_lock_valid && (way_match == '0) && !any_free;
+
+  // FULL SETS
+  // The arbiter holds requests to a full set, so that one request waiting
+  // for a way does not stall intake for the lines of every other set. The
+  // flags lag a cycle, and intake still stalls for requests already past
+  // the arbiter.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_sarb_set_full <= '0;
+    end else begin
+      for (int set = 0; set < SETS; set++) begin
+        lock_sarb_set_full[set] <= &valid_q[set*WAYS+:WAYS];
+      end
+    end
+  end
   assign lock_intake_owner = intake_alloc;
   assign lock_intake_lock = intake_lock;
 

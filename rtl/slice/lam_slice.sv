@@ -14,10 +14,11 @@ module lam_slice
     input logic rst_n,
 
     // slice arbiter
-    input  logic                  sarb_slice_valid,
-    input  lam_slice_req_t        sarb_slice_req,
-    output logic                  slice_sarb_ready,
-    output logic           [31:0] slice_sarb_set_hold,
+    input  logic                           sarb_slice_valid,
+    input  lam_slice_req_t                 sarb_slice_req,
+    output logic                           slice_sarb_ready,
+    output logic           [         31:0] slice_sarb_set_hold,
+    output logic           [LOCK_SETS-1:0] slice_sarb_lock_full,
 
     // extent table
     output logic                       slice_xtbl_lookup_valid,
@@ -356,6 +357,7 @@ module lam_slice
       .lock_intake_stall       (lock_intake_stall),
       .lock_intake_owner       (lock_intake_owner),
       .lock_intake_lock        (lock_intake_lock),
+      .lock_sarb_set_full      (slice_sarb_lock_full),
       .intake_lock_hint_valid  (intake_lock_hint_valid),
       .intake_lock_hint_lock   (intake_lock_hint_lock),
       .intake_lock_hint_entry  (intake_lock_hint_entry),
