@@ -102,7 +102,8 @@ The table below lists what passes between units.
      - One granted request per slice per cycle (sarb_slice_req) from the
        Arbitrate register, against slice_sarb_ready
    * - lam_slice to lam_sarb
-     - slice_sarb_set_hold, one bit per cache set
+     - slice_sarb_set_hold, one bit per cache set, and
+       slice_sarb_lock_full, one bit per lock set
    * - lam_xtbl to lam_sarb
      - The pending extent of an update in progress
    * - lam_slice and lam_xtbl
@@ -272,7 +273,12 @@ its allocate, append or free by line address to the request behind it in
 Intake 1, and it also sees a free made by D0 in the same cycle. Two requests
 to one line cannot both allocate, and no append is lost when requests to a
 line arrive in consecutive cycles. A full lock set holds the
-slice's intake until a way frees, and each such cycle is counted.
+slice's intake until a way frees, and each such cycle is counted. To keep one
+full set from stalling the lines of every other set, each slice also sends the
+arbiter a registered flag per lock set with no free way, and the host port
+keeps the lock set of each queued request next to its extent and cache set.
+The arbiter grants no request whose lock set is flagged, so intake waits only
+for the few requests granted before the flag rose.
 
 Ownership passes when the owner issues its final data-pipeline slot. The
 next waiter becomes the owner in that cycle. Because the pipeline is in order
