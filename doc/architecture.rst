@@ -275,10 +275,11 @@ to one line cannot both allocate, and no append is lost when requests to a
 line arrive in consecutive cycles. A full lock set holds the
 slice's intake until a way frees, and each such cycle is counted. To keep one
 full set from stalling the lines of every other set, each slice also sends the
-arbiter a registered flag per lock set with no free way, and the host port
+arbiter a registered flag per lock set with at most one free way, and the host port
 keeps the lock set of each queued request next to its extent and cache set.
-The arbiter grants no request whose lock set is flagged, so intake waits only
-for the few requests granted before the flag rose.
+The arbiter grants no request whose lock set is flagged. The free way left
+over serves the few requests granted before the flag rose, so intake rarely
+waits.
 
 Ownership passes when the owner issues its final data-pipeline slot. The
 next waiter becomes the owner in that cycle. Because the pipeline is in order

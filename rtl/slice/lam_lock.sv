@@ -152,15 +152,15 @@ module lam_lock
 
   // FULL SETS
   // The arbiter holds requests to a full set, so that one request waiting
-  // for a way does not stall intake for the lines of every other set. The
-  // flags lag a cycle, and intake still stalls for requests already past
-  // the arbiter.
+  // for a way does not stall intake for the lines of every other set. A set
+  // is flagged while at most one way is free, because the flag lags a cycle
+  // and a few requests are already between the arbiter and intake 2.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_sarb_set_full <= '0;
     end else begin
       for (int set = 0; set < SETS; set++) begin
-        lock_sarb_set_full[set] <= &valid_q[set*WAYS+:WAYS];
+        lock_sarb_set_full[set] <= ($countones(valid_q[set*WAYS+:WAYS]) >= WAYS - 1);
       end
     end
   end
