@@ -37,6 +37,7 @@ class lam_axi_mem;
   int unsigned arready_permille = 1000;
   int unsigned awready_permille = 1000;
   int unsigned wready_permille = 1000;
+  int unsigned read_latency_lines[line_t];  // fixed read latency of a line, in place of the drawn one
 
   // ERROR INJECTION
   int unsigned read_err_permille;
@@ -168,7 +169,7 @@ class lam_axi_mem;
       touch(line);
       read.id = port.ar.id;
       read.line = line;
-      read.due = draw_due(cycle);
+      read.due = read_latency_lines.exists(line) ? cycle + read_latency_lines[line] : draw_due(cycle);
       read.resp = draw_error(read_err_lines, line, read_err_permille);
       read.data = image_data[line];
       read.poison = image_poison[line];
