@@ -13,6 +13,7 @@ package lam_test_pkg;
   `include "lam_tests_mutants.svh"
   `include "lam_tests_accuracy.svh"
   `include "lam_tests_ecc.svh"
+  `include "lam_tests_replacement.svh"
 
   function automatic lam_test create_test(string name);
     case (name)
@@ -55,6 +56,8 @@ package lam_test_pkg;
       "ecc_single_bit": begin ecc_single_bit_test t = new(); return t; end
       "ecc_double_bit": begin ecc_double_bit_test t = new(); return t; end
       "hits_back_to_back": begin hits_back_to_back_test t = new(); return t; end
+      "plru_victims": begin plru_victims_test t = new(); return t; end
+      "plru_locked_handoff": begin plru_locked_handoff_test t = new(); return t; end
       default: return create_model_test(name);
     endcase
   endfunction
