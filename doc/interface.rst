@@ -578,6 +578,29 @@ Ordering
      - The refill reads memory after the writeback's write response, so it
        sees the written value
 
+Throughput to one line
+~~~~~~~~~~~~~~~~~~~~~~
+
+Requests to one line take effect one at a time, each on the result of the
+one before it. How soon the next request to the line can take effect depends
+only on the earlier operation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 36
+
+   * - Earlier operation on the line
+     - Next request to the line
+   * - READ, WRITE, FETCH_ADD, SWAP, FETCH_MIN, FETCH_MAX (integer and FP),
+       CAS, ADD_P, MIN_P, MAX_P
+     - Can take effect one cycle later
+   * - FETCH_FADD, FADD_P of any format, and the fold made ahead of a request
+     - Takes effect at least four cycles later
+
+A stream of FP adds to one line is therefore served at no more than one
+operation every four cycles, however many hosts send it. The spacing applies
+per line, and requests to other lines of the slice are served in between.
+
 Flow control
 ------------
 

@@ -15,7 +15,8 @@ DV_TESTS := \
   fetching_ops posted_ops issue_distance_fp flush ecc_single_bit ecc_double_bit \
   target_hit_latency target_hot_line target_stream target_accuracy posted_stream \
   plru_victims \
-  plru_locked_handoff
+  plru_locked_handoff \
+  hot_fp_line
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

@@ -58,6 +58,7 @@ package lam_test_pkg;
       "hits_back_to_back": begin hits_back_to_back_test t = new(); return t; end
       "plru_victims": begin plru_victims_test t = new(); return t; end
       "plru_locked_handoff": begin plru_locked_handoff_test t = new(); return t; end
+      "hot_fp_line": begin hot_fp_line_test t = new(); return t; end
       default: return create_model_test(name);
     endcase
   endfunction

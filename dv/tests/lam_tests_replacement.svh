@@ -596,3 +596,54 @@ class plru_locked_handoff_test extends plru_victims_test;
     summary();
   endfunction
 endclass
+
+// HOT FP LINE
+
+// Eight hosts on one cached line per slice, first posted F32 adds and then
+// FETCH_FADD.F64. FP adds to one line follow each other four cycles apart,
+// so about 0.25 operations per cycle per slice are expected. The figures
+// have no requirement and are printed for information.
+class hot_fp_line_test extends lam_target_test;
+  localparam int unsigned PerHost = 400;
+
+  function lam_host_req_t fp_req(lam_op_e op, line_t line);
+    logic [DATA_W-1:0] data;
+    if (op == OP_FADD_P) begin
+      for (int e = 0; e < LINE_BYTES / 4; e++) data[32*e+:32] = {1'($urandom), 8'($urandom_range(130, 124)), 23'($urandom)};
+      return request(OP_FADD_P, ET_F32, addr_of(line), '1, data);
+    end
+    return atomic_req(OP_FETCH_FADD, ET_F64, line, $urandom_range(7),
+                      128'({1'($urandom), 11'($urandom_range(1026, 1020)), 20'($urandom), 32'($urandom)}));
+  endfunction
+
+  task automatic measure(lam_op_e op, string name, int unsigned set);
+    line_t lines[NUM_SLICES];
+    longint unsigned first[NUM_SLICES];
+    longint unsigned first_cycle;
+
+    foreach (lines[s]) begin
+      lines[s] = make_line(s, set, 5300);
+      send(0, fetch_add_req(lines[s]));
+    end
+    wait_quiet();
+    foreach (env.hosts[h]) begin
+      for (int i = 0; i < PerHost; i++) send(h, fp_req(op, lines[i % NUM_SLICES]));
+    end
+
+    wait_cycles(300);
+    foreach (first[s]) first[s] = env.sb.op_records[s];
+    first_cycle = env.cycle;
+    wait_cycles(1000);
+    foreach (lines[s]) begin
+      real rate = real'(env.sb.op_records[s] - first[s]) / real'(env.cycle - first_cycle);
+      $display("TARGET hot_fp_line_%s_slice%0d: %0.3f operations per cycle, no requirement", name, s, rate);
+    end
+    wait_quiet();
+  endtask
+
+  virtual task run();
+    start();
+    measure(OP_FADD_P, "fadd_p_f32", 11);
+    measure(OP_FETCH_FADD, "fetch_fadd_f64", 12);
+  endtask
+endclass
