@@ -633,14 +633,15 @@ that misses allocates one when the slice chooses its victim.
 Each set keeps a pseudo-LRU tree of seven bits. Node 0 chooses between ways 0
 to 3 (0) and ways 4 to 7 (1). Nodes 1 and 2 choose between the two pairs of
 the lower and upper half, and nodes 3 to 6 between the two ways of pairs 0 to
-3. The bits are 0 after reset. A way is touched when a request that becomes
-the owner of its line finds the line Clean, Dirty, Accumulating or Folding,
-and when it is chosen as a victim. A touch sets each node on the path to the
-way so that it points away from the way. For way w (bits w2 w1 w0), node 0
-becomes not w2, node 1+w2 becomes not w1, and node 3+2*w2+w1 becomes not w0.
-The other nodes keep their values. Touches take effect in the order in which
-the slice takes in owners and chooses victims, which for requests sent one at
-a time is request order.
+3. The bits are 0 after reset. A way is touched when a request to a line that
+has no lock entry takes a new one and finds the line Clean, Dirty,
+Accumulating or Folding, and when it is chosen as a victim. Waiters that are
+later handed the lock do not touch the way. A touch sets each node on the path
+to the way so that it points away from the way. For way w (bits w2 w1 w0),
+node 0 becomes not w2, node 1+w2 becomes not w1, and node 3+2*w2+w1 becomes
+not w0. The other nodes keep their values. Touches take effect in the order in
+which the slice takes in owners and chooses victims, which for requests sent
+one at a time is request order.
 
 The victim is chosen among the ways of the set that are not locked, not
 Filling, Folding or Evicting, and not being written back by a FLUSH walk. If

@@ -46,16 +46,12 @@ class lam_plru_set;
     tree[3+2*w[2]+w[1]] = !w[0];
   endfunction
 
-  // Owners of the locked line keep arriving between any two requests sent
-  // alone, so its touch is always the latest one. Returns whether the way's
-  // own touch changed the tree.
+  // Owners handed the lock of the locked line do not touch it. Returns
+  // whether the touch changed the tree.
   function bit touch(int unsigned way);
     bit [6:0] old_tree = tree;
-    bit changed;
     point_away(way);
-    changed = tree != old_tree;
-    if (locked_way >= 0) point_away(locked_way);
-    return changed;
+    return tree != old_tree;
   endfunction
 
   function bit [CACHE_WAYS-1:0] open_ways();
@@ -456,9 +452,7 @@ class plru_victims_test extends lam_model_test;
   endtask
 
   // One miss while a line of the set is locked, after some ways were made
-  // Filling. Whether the owners handed the lock touch the way again is left
-  // out of the prediction: only one miss is made per queue, and the hit on
-  // the line after the queue gives the same tree in both cases.
+  // Filling.
   task automatic locked_miss(lam_plru_set s);
     line_t line;
     int unsigned way;
@@ -570,9 +564,8 @@ class plru_victims_test extends lam_model_test;
   endfunction
 endclass
 
-// Owners that are handed the lock of a cached line touch its way, as the
-// specification states, so the tree keeps pointing away from a line with a
-// queue while other lines of its set hit and miss.
+// Owners that are handed the lock of a cached line do not touch its way, so
+// the tree follows the other lines of the set while a queue runs on one.
 class plru_locked_handoff_test extends plru_victims_test;
   localparam int unsigned Phases = 8;
 
