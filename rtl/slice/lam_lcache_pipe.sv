@@ -1,4 +1,4 @@
-// Data pipeline D1 to D8 of a slice: cache RAM, forwarding, completion, trace and write data.
+// Data pipeline D1 to D8 of a slice: cache RAM, forwarding, ECC, ALU operands and the D7 register.
 module lam_lcache_pipe
   import lam_pkg::*;
   import lam_lcache_pkg::*;
@@ -23,14 +23,7 @@ module lam_lcache_pipe
     output logic                          pipe_rbuf_rd_valid,
     output logic         [RBUF_IDX_W-1:0] pipe_rbuf_rd_idx,
     input  lam_payload_t                  rbuf_pipe_rd_payload,
-    output logic                          pipe_rbuf_wr_valid,
-    output logic         [RBUF_IDX_W-1:0] pipe_rbuf_wr_idx,
-    output lam_payload_t                  pipe_rbuf_wr_payload,
     output logic                          pipe_intake_rewrite_next,
-    output logic                          pipe_rbuf_release_valid,
-    output logic         [RBUF_IDX_W-1:0] pipe_rbuf_release_idx,
-    output logic                          pipe_rbuf_done_valid,
-    output logic         [RBUF_IDX_W-1:0] pipe_rbuf_done_idx,
 
     // ALU, D3 to D6
     output logic                      pipe_alu_valid_d3,
@@ -45,42 +38,18 @@ module lam_lcache_pipe
     input  logic                      alu_pipe_match_d6,
     input  lam_fflags_t               alu_pipe_flags_d6,
 
-    // sticky flags
-    output logic           pipe_tag_flags_valid,
-    output lam_tag_flags_t pipe_tag_flags,
-    input  lam_fflags_t    tag_pipe_flags,
-
     // uncorrectable ECC error, from D3
     output logic                   pipe_tag_poison_valid,
     output logic [CACHE_IDX_W-1:0] pipe_tag_poison_entry,
 
-    // write data and write responses
-    output logic          lcache_mreq_wr_data_valid,
-    output lam_mwr_data_t lcache_mreq_wr_data,
-    input  logic          mreq_lcache_wr_done_valid,
-    input  lam_mwr_done_t mreq_lcache_wr_done,
-
-    // lock release after a write response
-    output logic                  pipe_lock_final_valid,
-    output logic [LOCK_IDX_W-1:0] pipe_lock_final_lock,
-
-    // completions at D7 and at the write response of a WRITE miss
-    output logic                            pipe_resp_valid,
-    output logic           [RBUF_IDX_W-1:0] pipe_resp_idx,
-    output lam_slice_rsp_t                  pipe_resp,
-    output logic                            wdone_resp_valid,
-    output logic           [RBUF_IDX_W-1:0] wdone_resp_idx,
-    output lam_slice_rsp_t                  wdone_resp,
-
-    // trace and events
-    output logic        slice_csr_trace_valid,
-    output lam_trace_t  slice_csr_trace,
-    output logic        pipe_evt_hit,
-    output logic        pipe_evt_miss,
-    output logic        pipe_evt_writeback,
-    output logic        pipe_evt_fold,
-    output logic        pipe_fflags_valid,
-    output lam_fflags_t pipe_fflags,
+    // slot at D7, to retirement
+    output logic                      pipe_retire_valid_d7,
+    output lam_slot_t                 pipe_retire_slot_d7,
+    output lam_req_info_t             pipe_retire_info_d7,
+    output logic         [DATA_W-1:0] pipe_retire_data_d7,
+    output logic         [DATA_W-1:0] pipe_retire_ret_d7,
+    output logic                      pipe_retire_match_d7,
+    output lam_fflags_t               pipe_retire_flags_d7,
 
     // ECC errors
     output logic         pipe_evt_ecc_corr,
@@ -102,25 +71,8 @@ module lam_lcache_pipe
   localparam int unsigned CHECK_BITS = LAM_ECC ? ECC_WORDS * SECDED_CHECK_W : 0;
   localparam int unsigned RAM_BITS = CLINE_BITS + CHECK_BITS;
 
-  // Request fields carried from D2 to D7
-  typedef struct packed {
-    logic [HOST_W-1:0]        host;
-    logic [TAG_W-1:0]         tag;
-    lam_op_e                  op;
-    lam_etype_e               etype;
-    logic [LINE_OFFSET_W-1:0] offset;
-    logic                     poison;
-    logic [SEQ_W-1:0]         seq;
-    logic [LINE_ADDR_W-1:0]   line;
-    logic [MASK_W-1:0]        mask;
-  } request_info_t;
-
   function automatic logic has_request(lam_slot_e kind);
     return kind != SLOT_EVICT;
-  endfunction
-
-  function automatic logic has_response(lam_slot_e kind);
-    return kind inside {SLOT_ERROR, SLOT_OP, SLOT_FILL, SLOT_READ_RET, SLOT_FLUSH};
   endfunction
 
   function automatic logic [MASK_W-1:0] element_mask(logic [LINE_OFFSET_W-1:0] offset,
@@ -134,7 +86,7 @@ module lam_lcache_pipe
   // Index s holds the slot in stage Ds, for s from 1 to 7.
   logic          [LAST_STAGE-1:1] valid_q;
   lam_slot_t     [LAST_STAGE-1:1] slot_q;
-  request_info_t [LAST_STAGE-1:3] info_q;
+  lam_req_info_t [LAST_STAGE-1:3] info_q;
   logic          [    DATA_W-1:0] data_d1_q;
   logic          [    DATA_W-1:0] data_d2_q;
   lam_payload_t                   payload;
@@ -551,11 +503,9 @@ module lam_lcache_pipe
   end
 
   // D7: CACHE WRITE AND D8 REGISTER
-  request_info_t info_d7;
   logic valid_d7;
 
   assign valid_d7 = valid_q[D7];
-  assign info_d7 = info_q[D7];
   assign cache_write = valid_d7 && slot_q[D7].writes_entry;
   assign cache_write_entry = slot_q[D7].entry[ENTRY_W-1:0];
 
@@ -574,312 +524,17 @@ module lam_lcache_pipe
     end
   end
 
-  // D7: STICKY FLAGS
-  logic is_read;
-  logic is_fetch;
-  logic is_posted_op;
-  lam_fflags_t leaving_flags;
-
-  assign is_read = (info_d7.op == OP_READ);
-  assign is_fetch = is_fetching(info_d7.op);
-  assign is_posted_op = is_posted(info_d7.op);
-  assign leaving_flags = tag_pipe_flags | flags_d7_q;
-
-  always_comb begin
-    pipe_tag_flags_valid = 1'b0;
-    pipe_tag_flags = '{entry: slot_q[D7].entry, clear: 1'b0, set: '0, fold_done: 1'b0};
-    if (valid_d7) begin
-      unique case (slot_q[D7].kind)
-        SLOT_OP: begin
-          pipe_tag_flags_valid = is_read || is_fetch || is_posted_op;
-          pipe_tag_flags.clear = is_read || is_fetch;
-          pipe_tag_flags.set   = is_posted_op ? flags_d7_q : '0;
-        end
-        SLOT_FILL: begin
-          pipe_tag_flags_valid = 1'b1;
-          pipe_tag_flags.clear = 1'b1;
-          pipe_tag_flags.set   = is_posted_op ? flags_d7_q : '0;
-        end
-        SLOT_FOLD: begin
-          pipe_tag_flags_valid = 1'b1;
-          pipe_tag_flags.set = flags_d7_q;
-          pipe_tag_flags.fold_done = 1'b1;
-        end
-        SLOT_EVICT, SLOT_FLUSH_WB: begin
-          pipe_tag_flags_valid = 1'b1;
-          pipe_tag_flags.clear = 1'b1;
-        end
-        default: pipe_tag_flags_valid = 1'b0;
-      endcase
-    end
-  end
-
-  // D7: RESPONSE
-  lam_host_rsp_t rsp;
-
-  always_comb begin
-    rsp = '{tag: info_d7.tag, status: ST_OK, poison: 1'b0, match: 1'b0, flags: '0, data: '0};
-    unique case (slot_q[D7].kind)
-      SLOT_ERROR: rsp.status = slot_q[D7].status;
-      SLOT_FLUSH: begin
-        rsp.status = slot_q[D7].status;
-        rsp.flags  = slot_q[D7].flags;
-      end
-      SLOT_READ_RET: begin
-        rsp.status = slot_q[D7].mem_err ? ST_MEM_ERR : ST_OK;
-        rsp.poison = slot_q[D7].poison;
-        rsp.data   = ret_d7_q;
-      end
-      SLOT_FILL: begin
-        rsp.status = slot_q[D7].mem_err ? ST_MEM_ERR : ST_OK;
-        rsp.poison = slot_q[D7].poison;
-        rsp.match  = match_d7_q;
-        rsp.flags  = is_fetch ? flags_d7_q : '0;
-        rsp.data   = is_fetch ? ret_d7_q : '0;
-      end
-      SLOT_OP: begin
-        rsp.poison = slot_q[D7].poison && !(info_d7.op == OP_WRITE);
-        rsp.match  = match_d7_q;
-        rsp.data   = (is_read || is_fetch) ? ret_d7_q : '0;
-        if (is_read) begin
-          rsp.flags = tag_pipe_flags;
-        end else if (is_fetch) begin
-          rsp.flags = leaving_flags;
-        end
-      end
-      default: rsp.status = ST_OK;
-    endcase
-  end
-
-  // WRITE SLOT TABLE
-  // The host and tag of a WRITE miss wait here for its write response.
-  // Indexed by the full slot number, so the table has a power-of-two size.
-  logic [2**WR_SLOT_W-1:0][HOST_W-1:0] wr_host_q;
-  logic [2**WR_SLOT_W-1:0][ TAG_W-1:0] wr_tag_q;
-
-  always_ff @(posedge clk) begin
-    if (valid_d7 && (slot_q[D7].kind == SLOT_WRITE_MISS)) begin
-      wr_host_q[slot_q[D7].wr_slot] <= info_d7.host;
-      wr_tag_q[slot_q[D7].wr_slot]  <= info_d7.tag;
-    end
-  end
-
-  // WRITE RESPONSES
-  // A WRITE miss completes and passes its lock on at its write response, so
-  // the line's next response comes after it. A poison rewrite passes its
-  // lock on and frees its request-buffer entry then.
-  logic wd_valid_q;
-  lam_mwr_done_t wd_q;
-  lam_wr_ctx_t wd_ctx;
-  logic unused_done_bits;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wd_valid_q <= 1'b0;
-    end else begin
-      wd_valid_q <= mreq_lcache_wr_done_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mreq_lcache_wr_done_valid) begin
-      wd_q <= mreq_lcache_wr_done;
-    end
-  end
-
-  // The context tells writebacks apart, so the done record's own bit is not needed.
-  assign wd_ctx = lam_wr_ctx_t'(wd_q.ctx[$bits(lam_wr_ctx_t)-1:0]);
-  assign unused_done_bits = ^{wd_q.writeback, wd_q.ctx[WR_CTX_W-1:$bits(lam_wr_ctx_t)]};
-
-  assign wdone_resp_valid = wd_valid_q && (wd_ctx.kind == WR_REQUEST);
-  assign wdone_resp_idx = wd_ctx.rbuf;
-  assign wdone_resp = '{
-          host: wr_host_q[wd_ctx.slot],
-          rsp: '{
-              tag: wr_tag_q[wd_ctx.slot],
-              status: wd_q.err ? ST_MEM_ERR : ST_OK,
-              poison: 1'b0,
-              match: 1'b0,
-              flags: '0,
-              data: '0
-          }
-      };
-
-  assign pipe_lock_final_valid = wd_valid_q && (wd_ctx.kind inside {WR_REQUEST, WR_POISON});
-  assign pipe_lock_final_lock = wd_ctx.lock;
-  assign pipe_rbuf_release_valid = wd_valid_q && (wd_ctx.kind == WR_POISON);
-  assign pipe_rbuf_release_idx = wd_ctx.rbuf;
-
-  // COMPLETIONS
-  assign pipe_resp_valid = valid_d7 && has_response(slot_q[D7].kind);
-  assign pipe_resp_idx = slot_q[D7].rbuf;
-  assign pipe_resp = '{host: info_d7.host, rsp: rsp};
-
-  // D7: WRITE DATA
-  always_comb begin
-    lcache_mreq_wr_data_valid = valid_d7
-        && (slot_q[D7].kind inside {SLOT_WRITE_MISS, SLOT_POISON_WB, SLOT_EVICT, SLOT_FLUSH_WB});
-    lcache_mreq_wr_data = '{
-        slot: slot_q[D7].wr_slot,
-        poison: slot_q[D7].poison,
-        strb: '1,
-        data: line_d7_q.data[DATA_W-1:0]
-    };
-    if (slot_q[D7].kind == SLOT_WRITE_MISS) begin
-      lcache_mreq_wr_data.poison = info_d7.poison;
-      lcache_mreq_wr_data.strb   = info_d7.mask;
-    end
-  end
-
-  // D7: REQUEST REWRITE
-  // A READ miss answered with an error keeps the returned line in its own
-  // request RAM entry until the poison rewrite sends it.
-  logic rewrite;
-
-  assign rewrite = valid_d7 && (slot_q[D7].kind == SLOT_READ_RET) && slot_q[D7].mem_err;
-  assign pipe_rbuf_wr_valid = rewrite;
-  assign pipe_rbuf_wr_idx = slot_q[D7].rbuf;
-  assign pipe_rbuf_wr_payload = '{
-          host: info_d7.host,
-          tag: info_d7.tag,
-          op: info_d7.op,
-          etype: info_d7.etype,
-          offset: info_d7.offset,
-          poison: info_d7.poison,
-          seq: info_d7.seq,
-          line: info_d7.line,
-          mask: info_d7.mask,
-          data: ret_d7_q
-      };
+  // D6: REQUEST REWRITE IN THE NEXT CYCLE
   assign pipe_intake_rewrite_next = valid_q[D6] && (slot_q[D6].kind == SLOT_READ_RET)
       && slot_q[D6].mem_err;
 
-  // D7: TRACE
-  lam_trace_t trace;
-  logic request_record;
-
-  always_comb begin
-    trace = '{
-        kind: TR_OP,
-        host: info_d7.host,
-        tag: info_d7.tag,
-        op: info_d7.op,
-        etype: info_d7.etype,
-        line: info_d7.line,
-        seq: info_d7.seq,
-        status: rsp.status,
-        miss: 1'b0,
-        poison: rsp.poison,
-        flags: rsp.flags
-    };
-    request_record = 1'b0;
-    unique case (slot_q[D7].kind)
-      SLOT_ERROR, SLOT_FLUSH: begin
-        trace.kind = (info_d7.op == OP_FLUSH) ? TR_FLUSH : TR_OP;
-        request_record = 1'b1;
-      end
-      SLOT_OP: request_record = 1'b1;
-      SLOT_FILL, SLOT_READ_RET: begin
-        trace.miss = 1'b1;
-        request_record = 1'b1;
-      end
-      SLOT_WRITE_MISS: begin
-        trace.miss = 1'b1;
-        trace.poison = info_d7.poison;
-        request_record = 1'b1;
-      end
-      SLOT_POISON_WB: begin
-        trace = '{
-            kind: TR_POISON_WB,
-            host: info_d7.host,
-            tag: info_d7.tag,
-            op: OP_READ,
-            etype: ET_S8,
-            line: info_d7.line,
-            seq: '0,
-            status: ST_OK,
-            miss: 1'b1,
-            poison: 1'b1,
-            flags: '0
-        };
-      end
-      SLOT_FOLD: begin
-        trace = '{
-            kind: TR_FOLD,
-            host: '0,
-            tag: '0,
-            op: OP_READ,
-            etype: acc_etype(slot_q[D7].fmt),
-            line: info_d7.line,
-            seq: '0,
-            status: ST_OK,
-            miss: 1'b0,
-            poison: slot_q[D7].poison,
-            flags: flags_d7_q
-        };
-      end
-      SLOT_FLUSH_WB: begin
-        trace = '{
-            kind: TR_WRITEBACK,
-            host: info_d7.host,
-            tag: info_d7.tag,
-            op: info_d7.op,
-            etype: ET_S8,
-            line: slot_q[D7].line,
-            seq: '0,
-            status: ST_OK,
-            miss: 1'b1,
-            poison: slot_q[D7].poison,
-            flags: leaving_flags
-        };
-      end
-      default: begin
-        trace = '{
-            kind: TR_WRITEBACK,
-            host: '0,
-            tag: '0,
-            op: OP_READ,
-            etype: ET_S8,
-            line: slot_q[D7].line,
-            seq: '0,
-            status: ST_OK,
-            miss: 1'b1,
-            poison: slot_q[D7].poison,
-            flags: leaving_flags
-        };
-      end
-    endcase
-  end
-
-  // D8: TRACE, EVENTS AND RECORDS LEAVING
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slice_csr_trace_valid <= 1'b0;
-      pipe_rbuf_done_valid <= 1'b0;
-      pipe_evt_hit <= 1'b0;
-      pipe_evt_miss <= 1'b0;
-      pipe_evt_writeback <= 1'b0;
-      pipe_evt_fold <= 1'b0;
-      pipe_fflags_valid <= 1'b0;
-    end else begin
-      slice_csr_trace_valid <= valid_d7;
-      pipe_rbuf_done_valid <= valid_d7 && request_record;
-      pipe_evt_hit <= valid_d7 && (slot_q[D7].kind == SLOT_OP);
-      pipe_evt_miss <= valid_d7 && (slot_q[D7].kind inside {SLOT_FILL, SLOT_READ_RET, SLOT_WRITE_MISS});
-      pipe_evt_writeback <= valid_d7
-          && (slot_q[D7].kind inside {SLOT_EVICT, SLOT_POISON_WB, SLOT_FLUSH_WB});
-      pipe_evt_fold <= valid_d7 && ((slot_q[D7].kind == SLOT_FOLD)
-          || ((slot_q[D7].kind inside {SLOT_EVICT, SLOT_FLUSH_WB}) && slot_q[D7].fold));
-      pipe_fflags_valid <= valid_d7 && (slot_q[D7].kind == SLOT_EVICT) && (leaving_flags != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_d7) begin
-      slice_csr_trace <= trace;
-      pipe_rbuf_done_idx <= slot_q[D7].rbuf;
-      pipe_fflags <= leaving_flags;
-    end
-  end
+  // D7: TO RETIREMENT
+  assign pipe_retire_valid_d7 = valid_d7;
+  assign pipe_retire_slot_d7  = slot_q[D7];
+  assign pipe_retire_info_d7  = info_q[D7];
+  assign pipe_retire_data_d7  = line_d7_q.data[DATA_W-1:0];
+  assign pipe_retire_ret_d7   = ret_d7_q;
+  assign pipe_retire_match_d7 = match_d7_q;
+  assign pipe_retire_flags_d7 = flags_d7_q;
 
 endmodule

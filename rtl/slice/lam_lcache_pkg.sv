@@ -186,6 +186,19 @@ package lam_lcache_pkg;
     logic [LINE_ADDR_W-1:0] line;          // writeback slots
   } lam_slot_t;
 
+  // Request fields carried from D2 to D7
+  typedef struct packed {
+    logic [HOST_W-1:0]        host;
+    logic [TAG_W-1:0]         tag;
+    lam_op_e                  op;
+    lam_etype_e               etype;
+    logic [LINE_OFFSET_W-1:0] offset;
+    logic                     poison;
+    logic [SEQ_W-1:0]         seq;
+    logic [LINE_ADDR_W-1:0]   line;
+    logic [MASK_W-1:0]        mask;
+  } lam_req_info_t;
+
   // FLUSH SLOT
   // A walk writeback carries the entry's current state, read in the issue cycle.
   typedef struct packed {

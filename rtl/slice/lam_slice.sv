@@ -197,6 +197,13 @@ module lam_slice
   logic            [     DATA_W-1:0]                  alu_pipe_ret_d6;
   logic                                               alu_pipe_match_d6;
   lam_fflags_t                                        alu_pipe_flags_d6;
+  logic                                               pipe_retire_valid_d7;
+  lam_slot_t                                          pipe_retire_slot_d7;
+  lam_req_info_t                                      pipe_retire_info_d7;
+  logic            [     DATA_W-1:0]                  pipe_retire_data_d7;
+  logic            [     DATA_W-1:0]                  pipe_retire_ret_d7;
+  logic                                               pipe_retire_match_d7;
+  lam_fflags_t                                        pipe_retire_flags_d7;
   logic                                               pipe_resp_valid;
   logic            [ RBUF_IDX_W-1:0]                  pipe_resp_idx;
   lam_slice_rsp_t                                     pipe_resp;
@@ -582,40 +589,64 @@ module lam_slice
       .LAM_ECC        (LAM_ECC),
       .LAM_CACHE_LINES(LAM_CACHE_LINES)
   ) u_pipe (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .issue_pipe_valid        (issue_pipe_valid),
+      .issue_pipe_slot         (issue_pipe_slot),
+      .issue_pipe_data         (issue_pipe_data),
+      .pipe_issue_fp_valid     (pipe_issue_fp_valid),
+      .pipe_issue_fp_entry     (pipe_issue_fp_entry),
+      .pipe_rbuf_rd_valid      (pipe_rbuf_rd_valid),
+      .pipe_rbuf_rd_idx        (pipe_rbuf_rd_idx),
+      .rbuf_pipe_rd_payload    (rbuf_pipe_rd_payload),
+      .pipe_intake_rewrite_next(pipe_intake_rewrite_next),
+      .pipe_alu_valid_d3       (pipe_alu_valid_d3),
+      .pipe_alu_ctl_d3         (pipe_alu_ctl_d3),
+      .pipe_alu_line_d3        (pipe_alu_line_d3),
+      .pipe_alu_data_d3        (pipe_alu_data_d3),
+      .alu_pipe_line_d3        (alu_pipe_line_d3),
+      .alu_pipe_line_d4        (alu_pipe_line_d4),
+      .alu_pipe_line_d5        (alu_pipe_line_d5),
+      .alu_pipe_line_d6        (alu_pipe_line_d6),
+      .alu_pipe_ret_d6         (alu_pipe_ret_d6),
+      .alu_pipe_match_d6       (alu_pipe_match_d6),
+      .alu_pipe_flags_d6       (alu_pipe_flags_d6),
+      .pipe_tag_poison_valid   (pipe_tag_poison_valid),
+      .pipe_tag_poison_entry   (pipe_tag_poison_entry),
+      .pipe_retire_valid_d7    (pipe_retire_valid_d7),
+      .pipe_retire_slot_d7     (pipe_retire_slot_d7),
+      .pipe_retire_info_d7     (pipe_retire_info_d7),
+      .pipe_retire_data_d7     (pipe_retire_data_d7),
+      .pipe_retire_ret_d7      (pipe_retire_ret_d7),
+      .pipe_retire_match_d7    (pipe_retire_match_d7),
+      .pipe_retire_flags_d7    (pipe_retire_flags_d7),
+      .pipe_evt_ecc_corr       (pipe_evt_ecc_corr),
+      .pipe_evt_ecc_uncorr     (pipe_evt_ecc_uncorr),
+      .pipe_csr_err_valid      (pipe_csr_err_valid),
+      .pipe_csr_err            (pipe_csr_err)
+  );
+
+  // RETIREMENT AT D7
+  lam_lcache_retire u_retire (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .issue_pipe_valid         (issue_pipe_valid),
-      .issue_pipe_slot          (issue_pipe_slot),
-      .issue_pipe_data          (issue_pipe_data),
-      .pipe_issue_fp_valid      (pipe_issue_fp_valid),
-      .pipe_issue_fp_entry      (pipe_issue_fp_entry),
-      .pipe_rbuf_rd_valid       (pipe_rbuf_rd_valid),
-      .pipe_rbuf_rd_idx         (pipe_rbuf_rd_idx),
-      .rbuf_pipe_rd_payload     (rbuf_pipe_rd_payload),
+      .pipe_retire_valid_d7     (pipe_retire_valid_d7),
+      .pipe_retire_slot_d7      (pipe_retire_slot_d7),
+      .pipe_retire_info_d7      (pipe_retire_info_d7),
+      .pipe_retire_data_d7      (pipe_retire_data_d7),
+      .pipe_retire_ret_d7       (pipe_retire_ret_d7),
+      .pipe_retire_match_d7     (pipe_retire_match_d7),
+      .pipe_retire_flags_d7     (pipe_retire_flags_d7),
+      .pipe_tag_flags_valid     (pipe_tag_flags_valid),
+      .pipe_tag_flags           (pipe_tag_flags),
+      .tag_pipe_flags           (tag_pipe_flags),
       .pipe_rbuf_wr_valid       (pipe_rbuf_wr_valid),
       .pipe_rbuf_wr_idx         (pipe_rbuf_wr_idx),
       .pipe_rbuf_wr_payload     (pipe_rbuf_wr_payload),
-      .pipe_intake_rewrite_next (pipe_intake_rewrite_next),
       .pipe_rbuf_release_valid  (pipe_rbuf_release_valid),
       .pipe_rbuf_release_idx    (pipe_rbuf_release_idx),
       .pipe_rbuf_done_valid     (pipe_rbuf_done_valid),
       .pipe_rbuf_done_idx       (pipe_rbuf_done_idx),
-      .pipe_alu_valid_d3        (pipe_alu_valid_d3),
-      .pipe_alu_ctl_d3          (pipe_alu_ctl_d3),
-      .pipe_alu_line_d3         (pipe_alu_line_d3),
-      .pipe_alu_data_d3         (pipe_alu_data_d3),
-      .alu_pipe_line_d3         (alu_pipe_line_d3),
-      .alu_pipe_line_d4         (alu_pipe_line_d4),
-      .alu_pipe_line_d5         (alu_pipe_line_d5),
-      .alu_pipe_line_d6         (alu_pipe_line_d6),
-      .alu_pipe_ret_d6          (alu_pipe_ret_d6),
-      .alu_pipe_match_d6        (alu_pipe_match_d6),
-      .alu_pipe_flags_d6        (alu_pipe_flags_d6),
-      .pipe_tag_flags_valid     (pipe_tag_flags_valid),
-      .pipe_tag_flags           (pipe_tag_flags),
-      .tag_pipe_flags           (tag_pipe_flags),
-      .pipe_tag_poison_valid    (pipe_tag_poison_valid),
-      .pipe_tag_poison_entry    (pipe_tag_poison_entry),
       .lcache_mreq_wr_data_valid(lcache_mreq_wr_data_valid),
       .lcache_mreq_wr_data      (lcache_mreq_wr_data),
       .mreq_lcache_wr_done_valid(mreq_lcache_wr_done_valid),
@@ -635,11 +666,7 @@ module lam_slice
       .pipe_evt_writeback       (pipe_evt_writeback),
       .pipe_evt_fold            (pipe_evt_fold),
       .pipe_fflags_valid        (pipe_fflags_valid),
-      .pipe_fflags              (pipe_fflags),
-      .pipe_evt_ecc_corr        (pipe_evt_ecc_corr),
-      .pipe_evt_ecc_uncorr      (pipe_evt_ecc_uncorr),
-      .pipe_csr_err_valid       (pipe_csr_err_valid),
-      .pipe_csr_err             (pipe_csr_err)
+      .pipe_fflags              (pipe_fflags)
   );
 
   // ALU
