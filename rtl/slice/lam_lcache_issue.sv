@@ -83,15 +83,20 @@ module lam_lcache_issue
   // Intake takes a request only while this many error slots or fewer wait,
   // which leaves room for every request in the intake stages.
   localparam int unsigned ERR_ROOM = ERR_DEPTH / 2;
+  localparam int unsigned WAIT_STAGES = 4;  // cycles from a four-stage producer to its consumer
+  localparam int unsigned PASS_MAX = 3;  // cycles in a row that the FIFO head may give way
 
   // READY FIFO
   // Port 1 carries the successor of a final slot issued here, or this
   // stage's own push back of a head that cannot issue yet. The two never
-  // happen in one cycle.
-  logic [3:0] ready_push;
-  lam_ready_t [3:0] ready_push_data;
+  // happen in one cycle. Port 4 takes an owner leaving the spacing wait
+  // line without issuing.
+  logic [4:0] ready_push;
+  lam_ready_t [4:0] ready_push_data;
   logic own_push;
   lam_ready_t own_push_data;
+  logic fifo_valid;
+  lam_ready_t fifo_head;
   logic ready_valid;
   lam_ready_t ready_head;
   logic ready_pop;
@@ -99,13 +104,23 @@ module lam_lcache_issue
 
   logic issue_route_ready;
   logic release_route_ready;
+  logic successor_spaced;
+  logic wait_push;
+  lam_ready_t wait_push_data;
+  logic [WAIT_STAGES-1:0] wait_valid_q;
+  lam_ready_t [WAIT_STAGES-1:0] wait_q;
+  logic wait_take_q;
+  logic wait_leave;
+  logic [1:0] passed_q;
+  logic [1:0] passed_next;
 
   assign issue_route_ready = to_ready(lock_issue_route.cached, lock_issue_route.kind.cls);
   assign release_route_ready = to_ready(lock_release_route.cached, lock_release_route.kind.cls);
 
   assign ready_push[0] = intake_issue_ready_valid;
   assign ready_push_data[0] = intake_issue_ready;
-  assign ready_push[1] = own_push || (lock_issue_route_valid && issue_route_ready);
+  assign ready_push[1] = own_push
+      || (lock_issue_route_valid && issue_route_ready && !successor_spaced);
   assign ready_push_data[1] = own_push ? own_push_data : '{
           poison_wb: 1'b0,
           owner: lock_issue_route
@@ -114,19 +129,21 @@ module lam_lcache_issue
   assign ready_push_data[2] = '{poison_wb: 1'b0, owner: lock_release_route};
   assign ready_push[3] = miss_issue_ready_valid;
   assign ready_push_data[3] = miss_issue_ready;
+  assign ready_push[4] = wait_leave;
+  assign ready_push_data[4] = wait_q[WAIT_STAGES-1];
 
   lam_lock_mfifo #(
       .WIDTH($bits(lam_ready_t)),
       .DEPTH(LOCK_ENTRIES),
-      .PORTS(4),
+      .PORTS(5),
       .INIT_INDEX(1'b0)
   ) ready_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(ready_push),
       .push_data (ready_push_data),
-      .out_valid (ready_valid),
-      .out_data  (ready_head),
+      .out_valid (fifo_valid),
+      .out_data  (fifo_head),
       .pop       (ready_pop),
       .count     (unused_ready_count)
   );
@@ -193,6 +210,9 @@ module lam_lcache_issue
   endfunction
 
   // CANDIDATES
+  assign ready_valid = fifo_valid || wait_take_q;
+  assign ready_head  = wait_take_q ? wait_q[WAIT_STAGES-1] : fifo_head;
+
   lam_evict_t evict;
   lam_owner_t head;
   logic evict_spaced;
@@ -271,7 +291,7 @@ module lam_lcache_issue
   assign issue_flush_take = sel_flush;
 
   assign err_pop = sel_err;
-  assign ready_pop = consider_ready;
+  assign ready_pop = consider_ready && !wait_take_q;
   assign issue_miss_evict_pop = sel_evict;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -279,6 +299,54 @@ module lam_lcache_issue
       prefer_err_q <= 1'b0;
     end else if (sel_err || consider_ready) begin
       prefer_err_q <= !sel_err;
+    end
+  end
+
+  // SPACING WAIT LINE
+  // An owner that D0 knows to be spaced waits here instead of meeting the
+  // FIFO head while its entry is busy: the successor handed over at a
+  // four-stage final slot, and the owner of a fold slot. Four cycles after
+  // its producer it is offered to D0 ahead of the FIFO head, and if it does
+  // not issue then it joins the FIFO. The choice is registered so that it
+  // adds only a 2:1 select in front of the cache-state read. To keep the
+  // FIFO moving, its head gives way for at most PASS_MAX cycles in a row.
+  assign wait_push = (lock_issue_route_valid && issue_route_ready && successor_spaced)
+      || (sel_ready && head_fold);
+  assign wait_push_data = (sel_ready && head_fold) ? ready_head : '{
+          poison_wb: 1'b0,
+          owner: lock_issue_route
+      };
+  assign wait_leave = wait_valid_q[WAIT_STAGES-1] && !(wait_take_q && sel_ready);
+
+  always_comb begin
+    passed_next = '0;
+    if (wait_take_q && fifo_valid) begin
+      passed_next = passed_q + 1'b1;
+    end else if (wait_take_q) begin
+      passed_next = passed_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_valid_q <= '0;
+      wait_take_q  <= 1'b0;
+      passed_q     <= '0;
+    end else begin
+      wait_valid_q <= {wait_valid_q[WAIT_STAGES-2:0], wait_push};
+      wait_take_q  <= wait_valid_q[WAIT_STAGES-2] && (passed_next < 2'(PASS_MAX));
+      passed_q     <= passed_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wait_push) begin
+      wait_q[0] <= wait_push_data;
+    end
+    for (int stage = 1; stage < WAIT_STAGES; stage++) begin
+      if (wait_valid_q[stage-1]) begin
+        wait_q[stage] <= wait_q[stage-1];
+      end
     end
   end
 
@@ -316,8 +384,9 @@ module lam_lcache_issue
   always_comb begin
     slot = '0;
     slot_valid = 1'b0;
+    successor_spaced = 1'b0;
     own_push = 1'b0;
-    own_push_data = ready_head;
+    own_push_data = fifo_head;
     issue_tag_update_valid = 1'b0;
     issue_tag_update = '{
         entry: head.entry,
@@ -387,6 +456,7 @@ module lam_lcache_issue
         slot.entry = ret_ctx.entry;
         slot.writes_entry = 1'b1;
         slot.four_stage = ret_ctx.req_kind.four_stage;
+        successor_spaced = ret_ctx.req_kind.four_stage;
         slot.fmt = ret_ctx.req_kind.acc;
         slot.no_update = ret_poisoned;
         issue_tag_update_valid = 1'b1;
@@ -447,7 +517,7 @@ module lam_lcache_issue
         wr_ctx.kind = WR_REQUEST;
         lcache_mreq_wr_alloc.ctx = WR_CTX_W'(wr_ctx);
       end else if (head_fold) begin
-        // The owner goes back into the FIFO behind its line's fold.
+        // The owner waits out its line's fold in the wait line.
         slot.kind = SLOT_FOLD;
         slot.entry = head.entry;
         slot.reads_entry = 1'b1;
@@ -456,7 +526,6 @@ module lam_lcache_issue
         slot.fold = 1'b1;
         slot.fmt = tag_issue_info.fmt;
         slot.poison = tag_issue_info.poison;
-        own_push = 1'b1;
         issue_tag_update_valid = 1'b1;
         issue_tag_update.state = CS_FOLDING;
         issue_tag_update.fmt = tag_issue_info.fmt;
@@ -467,6 +536,7 @@ module lam_lcache_issue
         slot.reads_entry = 1'b1;
         slot.writes_entry = 1'b1;
         slot.four_stage = head.kind.four_stage;
+        successor_spaced = head.kind.four_stage;
         slot.fmt = head.kind.acc;
         slot.acc = (tag_issue_info.state == CS_ACCUM);
         slot.poison = tag_issue_info.poison;
@@ -509,7 +579,7 @@ module lam_lcache_issue
         };
       end
     end
-    if (rotate) begin
+    if (rotate && !wait_take_q) begin
       own_push = 1'b1;
     end
   end
