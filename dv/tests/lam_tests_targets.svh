@@ -145,3 +145,94 @@ class posted_stream_test extends lam_target_test;
     wait_quiet();
   endtask
 endclass
+
+// Per slice, hosts 0 to 3 post FADD.F32.P back to back to two lines, and
+// hosts 4 to 7 send FETCH_ADD.I64 and READ to sixteen other cached lines.
+// Each FP line takes a slot every four cycles, so a slice reaches one slot a
+// cycle only if D0 fills the spacing with owners of the other lines. A second
+// phase adds a READ of each FP line now and then, which needs a fold first,
+// and prints its slot rate for information.
+class target_mixed_issue_test extends lam_target_test;
+  localparam real RateLimit = 0.9;
+  localparam int unsigned OtherLines = 16;
+  localparam int unsigned Requests = 400;  // per host in the first phase
+
+  line_t fp_lines[NUM_SLICES][2];
+  line_t other_lines[NUM_SLICES][OtherLines];
+
+  function lam_host_req_t contribution(line_t line);
+    logic [DATA_W-1:0] data;
+    for (int e = 0; e < LINE_BYTES / 4; e++)
+      data[32*e+:32] = {1'($urandom), 8'($urandom_range(135, 120)), 23'($urandom)};
+    return request(OP_FADD_P, ET_F32, addr_of(line), '1, data);
+  endfunction
+
+  function lam_host_req_t other_req(int unsigned host, int unsigned index, int unsigned slice);
+    line_t line = other_lines[slice][(4 * index + host) % OtherLines];
+    if ((index + host) % 2) return read_req(line);
+    return fetch_add_req(line, (index + host) % 8, {$urandom, $urandom});
+  endfunction
+
+  // Operation records, or with folds every slot
+  function longint unsigned records(int unsigned slice, bit folds);
+    return folds ? env.sb.all_records[slice] : env.sb.op_records[slice];
+  endfunction
+
+  // Records per cycle in each slice over window cycles, after settle cycles.
+  task automatic measure(int unsigned settle, int unsigned window, bit folds, output real rate[NUM_SLICES]);
+    longint unsigned first[NUM_SLICES];
+    longint unsigned first_cycle;
+    wait_cycles(settle);
+    foreach (first[s]) first[s] = records(s, folds);
+    first_cycle = env.cycle;
+    wait_cycles(window);
+    foreach (rate[s]) rate[s] = real'(records(s, folds) - first[s]) / real'(env.cycle - first_cycle);
+  endtask
+
+  virtual task run();
+    real rate[NUM_SLICES];
+    start();
+
+    // lines cached, the FP lines accumulating
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      foreach (fp_lines[s][l]) begin
+        fp_lines[s][l] = make_line(s, 20 + l, 5300);
+        send(l, contribution(fp_lines[s][l]));
+      end
+      foreach (other_lines[s][l]) begin
+        other_lines[s][l] = make_line(s, l, 5310);
+        send(4 + l % 4, fetch_add_req(other_lines[s][l]));
+      end
+    end
+    wait_quiet();
+
+    // MIXED STREAM
+    for (int i = 0; i < 2 * Requests; i++) begin
+      int unsigned slice = i % NUM_SLICES;
+      int unsigned index = i / NUM_SLICES;
+      for (int h = 0; h < 4; h++) send(h, contribution(fp_lines[slice][(index + h) % 2]));
+      for (int h = 4; h < NUM_HOSTS; h++) send(h, other_req(h, index, slice));
+    end
+    measure(300, 1000, 1'b0, rate);
+    foreach (rate[s])
+      report_target($sformatf("mixed_issue_slice%0d", s), rate[s], "operations per cycle", ">=", RateLimit);
+    wait_quiet();
+
+    // FOLDS
+    // Every fourth request of an FP host reads its line, so the owner at
+    // the head of the ready FIFO often needs a fold first.
+    for (int i = 0; i < Requests; i++) begin
+      int unsigned slice = i % NUM_SLICES;
+      int unsigned index = i / NUM_SLICES;
+      for (int h = 0; h < 4; h++) begin
+        line_t line = fp_lines[slice][(index + h) % 2];
+        send(h, (index + h) % 4 == 3 ? read_req(line) : contribution(line));
+      end
+      for (int h = 4; h < NUM_HOSTS; h++) send(h, other_req(h, index, slice));
+    end
+    measure(200, 500, 1'b1, rate);
+    foreach (rate[s])
+      $display("TARGET mixed_issue_folds_slice%0d: %0.3f slots per cycle, no requirement", s, rate[s]);
+    wait_quiet();
+  endtask
+endclass
