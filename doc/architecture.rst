@@ -360,6 +360,21 @@ does not stall once issued. Owners that may issue wait in a per-slice ready
 FIFO of lock entries, and D0 takes its head. There is no age matrix and no
 oldest-first select over the request buffer.
 
+Beside the FIFO, D0 keeps a wait line of four stages for owners that it
+knows to be spaced. These are the successor handed over at a four-stage
+final slot and the owner of a fold slot. Such an owner skips the FIFO and is
+offered to D0 ahead of the FIFO head four cycles after its producer issued,
+which is the first cycle its entry is clear. If it does not issue then, it
+joins the back of the FIFO. The offer is decided one cycle early, so the
+only logic it adds in front of the cache-state read is a 2:1 select. The
+FIFO head gives way to waiting owners for at most three cycles in a row, so
+the FIFO keeps moving under many busy FP lines.
+
+With this, two FP lines that each take a slot every four cycles leave half
+of the cycles to owners of other lines, and a fold no longer holds up the
+owners behind its owner. The figure is measured by ``make test``
+(``target_mixed_issue``).
+
 D0 chooses among these sources, highest priority first:
 
 1. A memory read return. It is the fill and execution of an allocating owner,
@@ -367,11 +382,12 @@ D0 chooses among these sources, highest priority first:
    error. Returns cannot wait, so RREADY is held high.
 2. Writeback slots: eviction writebacks, fold-and-writebacks and poison
    rewrites, each once a write slot is free.
-3. The head of the ready FIFO, which holds owners and intake-error slots in
-   the order they became ready. D0 reads the owner's cache state. If the line
-   is Accumulating and the operation is not a posted reduction of the same
-   format, a fold slot issues first and the owner follows it once the fold's
-   spacing allows.
+3. A waiting owner whose spacing has ended, then the head of the ready FIFO,
+   which holds owners in the order they became ready. Error slots take turns
+   with them. D0 reads the owner's cache state. If the line is Accumulating
+   and the operation is not a posted reduction of the same format, a fold
+   slot issues first and the owner moves to the wait line until the fold's
+   spacing allows it to follow.
 4. Flush walk slots and FLUSH completion slots, with a guaranteed share of
    the issue cycles so that they cannot starve.
 
@@ -465,8 +481,12 @@ producer sets.
 
 The rule holds for any consumer, including a READ, a writeback or a walk
 slot. It keeps the results bit-exact with sequential rounding in lock-grant
-order. A lock entry whose head is held by spacing is pushed into the ready
-FIFO only when the head may issue.
+order. Every owner that D0 itself makes spaced goes through the wait line.
+An owner that reaches the FIFO head while still spaced by some other slot,
+such as a walk writeback that folds its line, or that waits for a write
+slot, is pushed to the back of the FIFO, and that cycle issues no owner.
+Each lock entry has at most one place among the FIFO and the wait line, so
+reordering owners between them keeps the per-line order.
 
 The resources that a slot needs at D7 are reserved at D0. A WRITE miss,
 writeback, fold-and-writeback, poison rewrite or walk writeback takes its
