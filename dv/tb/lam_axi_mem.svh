@@ -34,6 +34,7 @@ class lam_axi_mem;
   // LATENCY AND BACKPRESSURE
   int unsigned latency_min = 27;
   int unsigned latency_max = 50;
+  int unsigned write_extra_latency;  // added to every write response
   int unsigned arready_permille = 1000;
   int unsigned awready_permille = 1000;
   int unsigned wready_permille = 1000;
@@ -209,7 +210,7 @@ class lam_axi_mem;
       write.id = aw.id;
       write.line = aw.line;
       write.w = ws[s].pop_front();
-      write.due = draw_due(cycle);
+      write.due = draw_due(cycle) + write_extra_latency;
       writes[s].push_back(write);
     end
 

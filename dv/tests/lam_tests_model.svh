@@ -891,6 +891,101 @@ class read_errors_without_write_slot_test extends lam_model_test;
   endtask
 endclass
 
+// WRITE misses and poison rewrites held by slow write responses fill the
+// request share of the write slots. The slots kept for writebacks stay free,
+// so an eviction still gets one at once.
+class reserved_write_slots_test extends lam_model_test;
+  localparam int unsigned RequestSlots = WR_SLOTS - WB_RESERVED_SLOTS;
+  localparam int unsigned Writes = 16;
+  localparam int unsigned Failing = 64;
+  localparam int unsigned LocksPerSet = 6;
+  localparam int unsigned SlowResponse = 800;
+  localparam int unsigned EvictionLimit = 40;  // accept to the victim's AW
+
+  line_t requests[$];
+
+  // request writes sent and not yet answered
+  function int unsigned request_writes_held();
+    int unsigned held = 0;
+    foreach (requests[i]) held += count_of(requests[i], "aw") - count_of(requests[i], "b");
+    return held;
+  endfunction
+
+  virtual task run();
+    line_t writes[$];
+    line_t failing[$];
+    line_t dirty[$];
+    int unsigned per_lock_set[LOCK_SETS];
+    lam_probe reads[$];
+    lam_probe miss;
+    int unsigned most_held = 0;
+    longint unsigned victim_aw = 0;
+
+    begin_test();
+    set_latency(30);
+
+    // every held line has a lock way free in its set
+    for (int index = 0; writes.size() + failing.size() < Writes + Failing; index++) begin
+      line_t line = make_line(0, index % 32, 16'h2600 + index / 32);
+      int unsigned lock_set = lock_set_of(line);
+      if (cache_set_of(line, cache_lines) == 9 || per_lock_set[lock_set] >= LocksPerSet) continue;
+      per_lock_set[lock_set]++;
+      if (writes.size() < Writes) writes.push_back(line);
+      else failing.push_back(line);
+      requests.push_back(line);
+    end
+
+    // a set of dirty lines, one of which the miss below evicts
+    set_lines(dirty, 0, 9, CACHE_WAYS, 16'h2700);
+    foreach (dirty[i]) void'(issue(i % NUM_HOSTS, fetch_add_req(dirty[i], 0, 1)));
+    wait_quiet();
+
+    // slow write responses, reads answered at once, every READ fails
+    env.mem.write_extra_latency = SlowResponse;
+    foreach (writes[i]) void'(issue(i % NUM_HOSTS, write_req(writes[i], random_data())));
+    foreach (failing[i]) begin
+      env.mem.read_err_lines[failing[i]] = 1;
+      reads.push_back(issue(i % NUM_HOSTS, read_req(failing[i])));
+    end
+
+    // request writes take their share, then get time to take more
+    for (int waited = 0; most_held < RequestSlots && waited < 2000; waited++) begin
+      step();
+      if (request_writes_held() > most_held) most_held = request_writes_held();
+    end
+    repeat (100) begin
+      step();
+      if (request_writes_held() > most_held) most_held = request_writes_held();
+    end
+    check(most_held >= RequestSlots, $sformatf("only %0d request writes held, %0d needed to fill their share",
+                                               most_held, RequestSlots));
+    check(most_held <= RequestSlots, $sformatf("%0d request writes held at once, %0d write slots are theirs",
+                                               most_held, RequestSlots));
+
+    // the eviction must not wait for a write response
+    miss = issue(0, fetch_add_req(make_line(0, 9, 16'h2710), 0, 1));
+    while (!miss.accepted) step();
+    for (int waited = 0; victim_aw == 0 && waited < EvictionLimit + 100; waited++) begin
+      step();
+      foreach (dirty[i]) begin
+        if (count_of(dirty[i], "aw") > 0) victim_aw = event_cycle(dirty[i], "aw", 0);
+      end
+    end
+    check(victim_aw != 0 && victim_aw - miss.accept_cycle <= EvictionLimit,
+          $sformatf("eviction writeback AW %0s after the miss was accepted, at most %0d cycles allowed",
+                    victim_aw == 0 ? "not seen" : $sformatf("%0d cycles", victim_aw - miss.accept_cycle),
+                    EvictionLimit));
+    if (victim_aw != 0) note("eviction AW after accept", int'(victim_aw - miss.accept_cycle));
+
+    wait_quiet();
+    env.mem.write_extra_latency = 0;
+    foreach (reads[i]) expect_rsp(reads[i], ST_MEM_ERR, 1);
+    foreach (failing[i]) reads[i] = issue(i % NUM_HOSTS, read_req(failing[i]));
+    wait_quiet();
+    foreach (failing[i]) expect_rsp(reads[i], ST_OK, 1, "read again");
+  endtask
+endclass
+
 // M10: a WRITE miss whose writes keep failing completes with a memory error
 // after one attempt, and leaves memory and poison as they were. A writeback
 // that fails on both attempts puts its slice in containment, and every
@@ -1300,6 +1395,7 @@ function automatic lam_test create_model_test(string name);
     "flush_write_data_by_slot": begin flush_write_data_by_slot_test t = new(); return t; end
     "flush_retry_ahead_of_held_write": begin flush_retry_ahead_of_held_write_test t = new(); return t; end
     "read_errors_without_write_slot": begin read_errors_without_write_slot_test t = new(); return t; end
+    "reserved_write_slots": begin reserved_write_slots_test t = new(); return t; end
     "writes_failing_twice": begin writes_failing_twice_test t = new(); return t; end
     "write_miss_error": begin write_miss_error_test t = new(); return t; end
     "eviction_issue_distance": begin eviction_issue_distance_test t = new(); return t; end
