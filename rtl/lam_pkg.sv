@@ -180,7 +180,8 @@ package lam_pkg;
   } lam_mrd_ret_t;
 
   typedef struct packed {
-    logic                   writeback;  // may take a reserved slot
+    logic                   writeback;  // reissued once after an error
+    logic                   locked;     // holds its line's lock, never takes a reserved slot
     logic [HOST_W-1:0]      host;       // for the error log
     logic [LINE_ADDR_W-1:0] line;
     logic [WR_CTX_W-1:0]    ctx;

@@ -133,6 +133,22 @@ module lam_mreq_chk
     alloc_slot_q <= {alloc_slot_q[WRITE_DATA_DELAY-2:0], mreq_lcache_wr_slot};
   end
 
+  // SLOT CLASSES
+  // A write that holds its line's lock is a request write, whatever its
+  // error handling.
+  logic [WR_SLOTS-1:0] request_class_q;
+  logic [FREE_COUNT_W-1:0] request_held;
+  logic [FREE_COUNT_W-1:0] writeback_held;
+
+  always_ff @(posedge clk) begin
+    if (lcache_mreq_wr_alloc_valid) begin
+      request_class_q[mreq_lcache_wr_slot] <= lcache_mreq_wr_alloc.locked;
+    end
+  end
+
+  assign request_held = FREE_COUNT_W'($countones(write_busy & request_class_q));
+  assign writeback_held = FREE_COUNT_W'($countones(write_busy & ~request_class_q));
+
   // LINE CONFLICTS
   logic ar_meets_write;
   logic aw_meets_read;
@@ -278,7 +294,19 @@ module lam_mreq_chk
 
   wr_alloc_allowed_a :
   assert property (lcache_mreq_wr_alloc_valid |->
-      (lcache_mreq_wr_alloc.writeback ? mreq_lcache_wr_can_wb : mreq_lcache_wr_can_req));
+      (lcache_mreq_wr_alloc.locked ? mreq_lcache_wr_can_req : mreq_lcache_wr_can_wb));
+
+  wr_request_locked_a :
+  assert property (lcache_mreq_wr_alloc_valid && !lcache_mreq_wr_alloc.writeback |->
+      lcache_mreq_wr_alloc.locked);
+
+  wr_request_share_a :
+  assert property (int'(request_held) <= WR_SLOTS - WB_RESERVED_SLOTS);
+
+  // Request writes hold at most their share, so fewer than WB_RESERVED_SLOTS
+  // busy writebacks means a reserved slot is free.
+  wr_writeback_not_refused_a :
+  assert property (int'(writeback_held) < WB_RESERVED_SLOTS |-> mreq_lcache_wr_can_wb);
 
   wr_line_in_slice_a :
   assert property (lcache_mreq_wr_alloc_valid |-> lcache_mreq_wr_alloc.line[0] == SLICE_ID[0]);
@@ -368,6 +396,9 @@ module lam_mreq_chk
 
   contained_c :
   cover property (mreq_evt_contained);
+
+  reserved_slot_taken_c :
+  cover property (int'(request_held) == WR_SLOTS - WB_RESERVED_SLOTS && writeback_held != '0);
 
 endmodule
 

@@ -231,9 +231,11 @@ module lam_lcache_issue
   assign flush_spaced = spaced(pipe_issue_fp_valid, pipe_issue_fp_entry, flush.entry);
   assign flush_ok = flush_issue_valid && (flush.done || (flush_spaced && mreq_lcache_wr_can_wb));
 
+  // A poison rewrite holds its line's lock, so it waits for a request slot
+  // like a WRITE miss and leaves the reserved slots to evictions.
   always_comb begin
     if (ready_head.poison_wb) begin
-      head_ok = mreq_lcache_wr_can_wb;
+      head_ok = mreq_lcache_wr_can_req;
     end else if (!head.cached) begin
       head_ok = mreq_lcache_wr_can_req;
     end else begin
@@ -348,6 +350,7 @@ module lam_lcache_issue
     lcache_mreq_wr_alloc_valid = 1'b0;
     lcache_mreq_wr_alloc = '{
         writeback: 1'b1,
+        locked: 1'b0,
         host: rbuf_issue_host,
         line: lock_issue_line,
         ctx: WR_CTX_W'(wr_ctx)
@@ -439,11 +442,13 @@ module lam_lcache_issue
         slot.kind = SLOT_POISON_WB;
         slot.poison = 1'b1;
         lcache_mreq_wr_alloc_valid = 1'b1;
+        lcache_mreq_wr_alloc.locked = 1'b1;
       end else if (!head.cached) begin
         slot.kind = SLOT_WRITE_MISS;
         slot.poison = head.kind.poison;
         lcache_mreq_wr_alloc_valid = 1'b1;
         lcache_mreq_wr_alloc.writeback = 1'b0;
+        lcache_mreq_wr_alloc.locked = 1'b1;
         wr_ctx.kind = WR_REQUEST;
         lcache_mreq_wr_alloc.ctx = WR_CTX_W'(wr_ctx);
       end else if (head_fold) begin

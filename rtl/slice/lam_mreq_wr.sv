@@ -143,6 +143,11 @@ module lam_mreq_wr
   assign mreq_lcache_wr_can_req = can_req_q;
   assign mreq_lcache_wr_can_wb = can_wb_q;
 
+  // The issue stage picks the class from can_req and can_wb, and only the
+  // checker reads it back.
+  logic unused_alloc_class;
+  assign unused_alloc_class = lcache_mreq_wr_alloc.locked;
+
   assign alloc = lcache_mreq_wr_alloc_valid;
   assign alloc_onehot = alloc ? (ONE_SLOT << free_slot) : '0;
   assign data_onehot = lcache_mreq_wr_data_valid ? (ONE_SLOT << lcache_mreq_wr_data.slot) : '0;
