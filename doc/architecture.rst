@@ -365,13 +365,13 @@ D0 chooses among these sources, highest priority first:
 1. A memory read return. It is the fill and execution of an allocating owner,
    the data of a READ miss, or the poisoned response of a READ miss with an
    error. Returns cannot wait, so RREADY is held high.
-2. Writeback slots: eviction writebacks, fold-and-writebacks and poison
-   rewrites, each once a write slot is free.
-3. The head of the ready FIFO, which holds owners and intake-error slots in
-   the order they became ready. D0 reads the owner's cache state. If the line
-   is Accumulating and the operation is not a posted reduction of the same
-   format, a fold slot issues first and the owner follows it once the fold's
-   spacing allows.
+2. Writeback slots: eviction writebacks and fold-and-writebacks, each once
+   a write slot is free.
+3. The head of the ready FIFO, which holds owners, poison rewrites and
+   intake-error slots in the order they became ready. D0 reads the owner's
+   cache state. If the line is Accumulating and the operation is not a
+   posted reduction of the same format, a fold slot issues first and the
+   owner follows it once the fold's spacing allows.
 4. Flush walk slots and FLUSH completion slots, with a guaranteed share of
    the issue cycles so that they cannot starve.
 
@@ -471,9 +471,9 @@ FIFO only when the head may issue.
 The resources that a slot needs at D7 are reserved at D0. A WRITE miss,
 writeback, fold-and-writeback, poison rewrite or walk writeback takes its
 write slot at D0, and the slot's entry in the write data buffer comes with
-it. A request write needs more than two free slots, and a writeback needs
-one. Completions into lam_resp and trace records have no backpressure, so
-they need nothing reserved.
+it. A request write (a WRITE miss or a poison rewrite) needs more than two
+free slots, and a writeback needs one. Completions into lam_resp and trace
+records have no backpressure, so they need nothing reserved.
 
 ALU
 ---
@@ -550,8 +550,9 @@ RUSER and WUSER carry one poison bit per line.
        slot
    * - Write slots
      - 34
-     - AWID is the slot. Request writes may use all but the last two free
-       slots, and writebacks may use any free slot
+     - AWID is the slot. Request writes (WRITE misses and poison rewrites)
+       may use all but the last two free slots, and writebacks may use any
+       free slot
    * - Write data buffer
      - 34
      - Data, strobes and poison of one write, indexed by write slot and
@@ -570,9 +571,13 @@ for an older write to its line does not block another slot's data, and a
 reissue takes its beat from its slot. AW and W of one write go in the same
 cycle, or W later.
 
-Writebacks bypass the lock table. They may take any free write slot, and
-request writes leave the last two free slots to them, so that evictions keep
-moving behind a burst of WRITE misses.
+Eviction and walk writebacks bypass the lock table. They may take any free
+write slot, and request writes leave the last two free slots to them, so
+that evictions keep moving behind a burst of WRITE misses or failed READ
+misses. A poison rewrite is reissued and reported like a writeback, but it
+holds its line's lock, so it counts as a request write. The issue stage
+marks such writes as locked when it takes the slot, and the checker of
+lam_mreq counts the busy slots of each class from that bit.
 
 A writeback whose write response is SLVERR or DECERR keeps its slot, and the
 line's reads stay held. It is issued once more with the same data, full
@@ -669,8 +674,9 @@ memory or flags.
      - The return slot records the poisoned response, and the READ's trace
        record and response come from it. The owner keeps its lock and
        request-buffer entry and is queued for a poison rewrite slot
-       (TR_POISON_WB), which waits for a write slot and writes the line with
-       full strobes and WUSER set. Ownership passes at that write's response
+       (TR_POISON_WB), which waits for a request write slot and writes the
+       line with full strobes and WUSER set. Ownership passes at that write's
+       response
    * - Read returns OKAY with RUSER set
      - Response poisoned. A fill installs the line poisoned
    * - WRITE with poison, or a partial WRITE to a poisoned line

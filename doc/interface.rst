@@ -667,6 +667,9 @@ and the interleave keeps their lines disjoint.
 The manager guarantees:
 
 - At most 64 reads and 34 writes outstanding, each with its own ID.
+- At most 32 of those writes are WRITE misses or poison rewrites, which hold
+  their line's lock. The other two write slots are kept for eviction and
+  FLUSH walk writebacks, which hold no lock.
 - Accesses to one line reach memory in the order in which the manager
   reserved their slots. An AW is sent only when no earlier write or read of
   its line is outstanding, and an AR only when no earlier write of its line is

@@ -225,6 +225,18 @@ begin
   return n;
 end;
 
+function RequestSlots(): SlotOption;
+var n: SlotOption;
+begin
+  n := 0;
+  for s: Slot do
+    if wslot[s].busy & wslot[s].class = C_REQ then n := n + 1; end;
+  end;
+  return n;
+end;
+
+-- WRITE misses and poison writes hold their line's lock and are C_REQ.
+-- Evictions and walk writebacks hold no lock and may take the reserved slots.
 function FreeSlot(class: WriteClass): SlotOption;
 begin
   if class = C_REQ & SLOTS - BusySlots() <= RESERVE then
@@ -1198,6 +1210,9 @@ invariant "lock owner agrees with the request"
     (lock[k].valid & !lock[k].closing)
       -> (Owner(lock[k].owner) & req[lock[k].owner].line = lock[k].line)
   end;
+
+invariant "request writes leave the reserved write slots free"
+  RequestSlots() <= SLOTS - RESERVE;
 
 invariant "memory image matches the sequential model at quiescence"
   Quiet() ->
