@@ -81,6 +81,7 @@ module lam_mreq_chk
   logic [SLOT_LINE_W-1:0] ar_line;
   logic [SLOT_LINE_W-1:0] aw_line;
   logic [FREE_COUNT_W-1:0] write_free;
+  logic b_slot_waits;
 
   assign ar_take = axi_arvalid && axi_arready;
   assign aw_take = axi_awvalid && axi_awready;
@@ -92,6 +93,7 @@ module lam_mreq_chk
   assign ar_line = axi_ar.addr[POOL_ADDR_W-1:LINE_OFFSET_W+1];
   assign aw_line = axi_aw.addr[POOL_ADDR_W-1:LINE_OFFSET_W+1];
   assign write_free = FREE_COUNT_W'(WR_SLOTS - $countones(write_busy));
+  assign b_slot_waits = (int'(b_slot) < WR_SLOTS) && write_busy[b_slot] && write_issued[b_slot];
 
   // TRANSACTIONS SEEN ON THE PORT
   // Outstanding reads and writes by ID, with their lines, and the number of
@@ -277,7 +279,16 @@ module lam_mreq_chk
   assert property (lcache_mreq_rd_valid |-> lcache_mreq_rd_req.line[0] == SLICE_ID[0]);
 
   return_follows_r_a :
-  assert property (r_take |=> mreq_lcache_ret_valid);
+  assert property (r_take && read_busy[r_slot] && read_issued[r_slot] |=> mreq_lcache_ret_valid);
+
+  // An R or B whose ID names no slot that waits for it is dropped.
+  r_stray_dropped_a :
+  assert property (r_take && !(read_busy[r_slot] && read_issued[r_slot]) |=>
+      !mreq_lcache_ret_valid);
+
+  b_stray_dropped_a :
+  assert property (b_take && !b_slot_waits |=>
+      !mreq_lcache_wr_done_valid && !mreq_csr_wr_err_valid);
 
   return_only_after_r_a :
   assert property (mreq_lcache_ret_valid |-> $past(r_take));

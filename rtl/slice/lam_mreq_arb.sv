@@ -33,6 +33,7 @@ module lam_mreq_arb #(
   logic [GROUPS-1:0] group_grant;
   logic [GROUP_WIDTH-1:0] group_index;
   logic [GROUPS-1:0][MEMBER_WIDTH-1:0] member_index;
+  logic [MEMBER_WIDTH-1:0] member_picked;
   logic [GROUP_WIDTH+MEMBER_WIDTH-1:0] full_index;
   logic unused_padding;
 
@@ -73,8 +74,20 @@ module lam_mreq_arb #(
       .grant_index (group_index)
   );
 
+  // The member index is taken through the one-hot group grant, because a
+  // group count that is no power of two leaves group_index values with no
+  // group.
+  always_comb begin
+    member_picked = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (group_grant[group]) begin
+        member_picked |= member_index[group];
+      end
+    end
+  end
+
   assign grant = padded_grant[N-1:0];
-  assign full_index = {group_index, member_index[group_index]};
+  assign full_index = {group_index, member_picked};
   assign grant_index = full_index[INDEX_WIDTH-1:0];
 
   // Padding slots never request, so their grants and the index bits above

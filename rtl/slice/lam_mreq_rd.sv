@@ -57,8 +57,10 @@ module lam_mreq_rd
     logic [RD_CTX_W-1:0] ctx;
   } slot_info_t;
 
-  // The slot number is the AXI ID, and the slice bit is line bit 0.
-  if ((RD_SLOT_W != AXI_ID_W) || (SLICE_BIT != LINE_OFFSET_W)) begin : gen_layout_check
+  // The slot number is the AXI ID, every ID names a slot, and the slice bit
+  // is line bit 0.
+  if ((RD_SLOT_W != AXI_ID_W) || (RD_SLOTS != 2 ** RD_SLOT_W) || (SLICE_BIT != LINE_OFFSET_W))
+  begin : gen_layout_check
     $error("lam_mreq_rd: slot and line layout do not match lam_pkg");
   end
 
@@ -77,6 +79,7 @@ module lam_mreq_rd
   logic [RD_SLOTS-1:0] alloc_onehot;
 
   logic rready_q;
+  logic return_beat;
   logic return_take;
   logic [RD_SLOT_W-1:0] return_slot;
   logic [RD_SLOTS-1:0] return_onehot;
@@ -104,8 +107,11 @@ module lam_mreq_rd
   assign rd_wr_line = lcache_mreq_rd_req.line[LINE_ADDR_W-1:1];
 
   // RETURN TAKEN THIS CYCLE
-  assign return_take = axi_rvalid && rready_q;
+  // An R whose ID names no slot with an AR out is a memory protocol error.
+  // It is dropped, so that it cannot free a slot or reach the pipeline.
+  assign return_beat = axi_rvalid && rready_q;
   assign return_slot = axi_r.id;
+  assign return_take = return_beat && busy_q[return_slot] && issued_q[return_slot];
   assign return_onehot = return_take ? (ONE_SLOT << return_slot) : '0;
 
   // WRITE RESERVED THIS CYCLE
@@ -240,7 +246,7 @@ module lam_mreq_rd
   end
 
   always_ff @(posedge clk) begin
-    if (return_take) begin
+    if (return_beat) begin
       return_error_q <= axi_r.resp[1];
       return_poison_q <= axi_r.user;
       return_data_q <= axi_r.data;

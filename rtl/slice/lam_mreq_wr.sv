@@ -143,11 +143,6 @@ module lam_mreq_wr
   assign mreq_lcache_wr_can_req = can_req_q;
   assign mreq_lcache_wr_can_wb = can_wb_q;
 
-  // The issue stage picks the class from can_req and can_wb, and only the
-  // checker reads it back.
-  logic unused_alloc_class;
-  assign unused_alloc_class = lcache_mreq_wr_alloc.locked;
-
   assign alloc = lcache_mreq_wr_alloc_valid;
   assign alloc_onehot = alloc ? (ONE_SLOT << free_slot) : '0;
   assign data_onehot = lcache_mreq_wr_data_valid ? (ONE_SLOT << lcache_mreq_wr_data.slot) : '0;
@@ -306,10 +301,19 @@ module lam_mreq_wr
     end
   end
 
+  // SLOT CLASS
+  // The issue stage picks the class from can_req and can_wb, and only the
+  // checker reads it back.
+  logic unused_alloc_class;
+  assign unused_alloc_class = lcache_mreq_wr_alloc.locked;
+
   // WRITE DATA BUFFER
   // One entry per slot, written at D7 and read in AW order, so a slot held
   // behind its line never blocks another slot's data, and a reissue reads its
-  // own entry again.
+  // own entry again. The buffer has a word for every slot number the ID can
+  // hold, so no address passes its end. The macro build uses one 64-word
+  // macro for 34 words as well.
+  localparam int unsigned BUFFER_WORDS = 2 ** WR_SLOT_W;
   localparam int unsigned W_QUEUE_COUNT_W = $clog2(WR_SLOTS + 1);
 
   data_entry_t data_write;
@@ -331,7 +335,7 @@ module lam_mreq_wr
       };
 
   lam_ram_1r1w #(
-      .WORDS(WR_SLOTS),
+      .WORDS(BUFFER_WORDS),
       .BITS ($bits(data_entry_t))
   ) data_buffer (
       .clk          (clk),
@@ -345,9 +349,26 @@ module lam_mreq_wr
 
   // AW ISSUE
   // A slot may go once it has its data and no older busy access to its line.
+  // Slot numbers are wider than the slot arrays need, so the arrays are read
+  // through one-hot selects, where a number past the last slot selects
+  // nothing.
+  logic [WR_SLOTS-1:0] pick_select;
+  slot_line_t pick_line;
+
   for (genvar slot = 0; slot < WR_SLOTS; slot++) begin : gen_eligible
     assign eligible[slot] = busy_q[slot] && data_valid_q[slot] && !issued_q[slot]
         && !pred_valid_q[slot] && !count_onehot[slot] && (read_wait_q[slot] == '0);
+  end
+
+  assign pick_select = ONE_SLOT << pick_slot;
+
+  always_comb begin
+    pick_line = '0;
+    for (int slot = 0; slot < WR_SLOTS; slot++) begin
+      if (pick_select[slot]) begin
+        pick_line |= line_q[slot];
+      end
+    end
   end
 
   lam_mreq_issue #(
@@ -358,7 +379,7 @@ module lam_mreq_wr
       .eligible   (eligible),
       .pick_onehot(pick_onehot),
       .pick_slot  (pick_slot),
-      .pick_line  ({line_q[pick_slot], SLICE_BIT_VALUE}),
+      .pick_line  ({pick_line, SLICE_BIT_VALUE}),
       .ax_valid   (axi_awvalid),
       .ax_ready   (axi_awready),
       .ax         (axi_aw)
@@ -398,7 +419,7 @@ module lam_mreq_wr
     end else if (w_advance) begin
       wvalid_q <= w_queue_valid;
       if (w_queue_valid) begin
-        w_retry_q <= retry_q[w_queue_slot];
+        w_retry_q <= (retry_q & (ONE_SLOT << w_queue_slot)) != '0;
       end
     end
   end
@@ -417,6 +438,11 @@ module lam_mreq_wr
   logic                       bready_q;
   logic                       b_take;
   logic       [WR_SLOT_W-1:0] b_slot;
+  logic       [ WR_SLOTS-1:0] b_select;
+  logic                       b_known;
+  logic                       b_retried;
+  slot_info_t                 b_info;
+  slot_line_t                 b_line;
   logic                       b_valid_q;
   logic       [WR_SLOT_W-1:0] b_slot_q;
   logic                       b_error_q;
@@ -436,6 +462,25 @@ module lam_mreq_wr
   assign axi_bready = bready_q;
   assign b_take = axi_bvalid && bready_q;
   assign b_slot = axi_b.id;
+  assign b_select = ONE_SLOT << b_slot;
+
+  // A B whose ID names no slot with an AW out is a memory protocol error. It
+  // is dropped, so that it cannot free or reissue a slot. The slot answered
+  // in the cycle before no longer waits.
+  assign b_known = (b_select & busy_q & issued_q & ~finish_onehot & ~reissue_onehot) != '0;
+
+  always_comb begin
+    b_retried = 1'b0;
+    b_info = '0;
+    b_line = '0;
+    for (int slot = 0; slot < WR_SLOTS; slot++) begin
+      if (b_select[slot]) begin
+        b_retried |= retry_q[slot];
+        b_info |= info_q[slot];
+        b_line |= line_q[slot];
+      end
+    end
+  end
 
   // EXOKAY counts as OKAY.
   assign unused_b_fields = axi_b.resp[0];
@@ -444,7 +489,7 @@ module lam_mreq_wr
     if (!rst_n) begin
       b_valid_q <= 1'b0;
     end else begin
-      b_valid_q <= b_take;
+      b_valid_q <= b_take && b_known;
     end
   end
 
@@ -452,9 +497,9 @@ module lam_mreq_wr
     if (b_take) begin
       b_slot_q <= b_slot;
       b_error_q <= axi_b.resp[1];
-      b_retried_q <= retry_q[b_slot];
-      b_info_q <= info_q[b_slot];
-      b_line_q <= line_q[b_slot];
+      b_retried_q <= b_retried;
+      b_info_q <= b_info;
+      b_line_q <= b_line;
     end
   end
 
