@@ -554,7 +554,7 @@ RUSER and WUSER carry one poison bit per line.
        may use all but the last two free slots, and writebacks may use any
        free slot
    * - Write data buffer
-     - 34
+     - 34 (64 words)
      - Data, strobes and poison of one write, indexed by write slot and
        written at D7
 
@@ -570,6 +570,13 @@ W beats go out in AW order. Write data is kept per slot, so a slot held back
 for an older write to its line does not block another slot's data, and a
 reissue takes its beat from its slot. AW and W of one write go in the same
 cycle, or W later.
+
+Slot numbers are 6 bits wide on every path, from the pick and from the R and
+B channels, while there are only 34 write slots. The write side reads its
+slot arrays through one-hot selects, so a number past the last slot selects
+nothing, and the write data buffer has a word for each of the 64 numbers (it
+fills one 64-word macro either way). An R or B whose ID names no slot that
+waits for it is dropped before it can free a slot or reach the pipeline.
 
 Eviction and walk writebacks bypass the lock table. They may take any free
 write slot, and request writes leave the last two free slots to them, so

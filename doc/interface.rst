@@ -687,6 +687,10 @@ It assumes of memory:
   WUSER into it.
 - A write answered with SLVERR or DECERR leaves the line's data and poison
   unchanged.
+- Every R and B carries the ID of a read or write that is outstanding. A
+  response with any other ID is a protocol error. The manager accepts it and
+  drops it without effect, unless its ID belongs to an AR or AW that is
+  still waiting for its handshake.
 
 Registers
 ---------
