@@ -387,14 +387,14 @@ D0 chooses among these sources, highest priority first:
 1. A memory read return. It is the fill and execution of an allocating owner,
    the data of a READ miss, or the poisoned response of a READ miss with an
    error. Returns cannot wait, so RREADY is held high.
-2. Writeback slots: eviction writebacks, fold-and-writebacks and poison
-   rewrites, each once a write slot is free.
+2. Writeback slots: eviction writebacks and fold-and-writebacks, each once
+   a write slot is free.
 3. A waiting owner whose spacing has ended, then the head of the ready FIFO,
-   which holds owners in the order they became ready. Error slots take turns
-   with them. D0 reads the owner's cache state. If the line is Accumulating
-   and the operation is not a posted reduction of the same format, a fold
-   slot issues first and the owner moves to the wait line until the fold's
-   spacing allows it to follow.
+   which holds owners and poison rewrites in the order they became ready.
+   Error slots take turns with them. D0 reads the owner's cache state. If the
+   line is Accumulating and the operation is not a posted reduction of the
+   same format, a fold slot issues first and the owner moves to the wait line
+   until the fold's spacing allows it to follow.
 4. Flush walk slots and FLUSH completion slots, with a guaranteed share of
    the issue cycles so that they cannot starve.
 
@@ -498,9 +498,9 @@ reordering owners between them keeps the per-line order.
 The resources that a slot needs at D7 are reserved at D0. A WRITE miss,
 writeback, fold-and-writeback, poison rewrite or walk writeback takes its
 write slot at D0, and the slot's entry in the write data buffer comes with
-it. A request write needs more than two free slots, and a writeback needs
-one. Completions into lam_resp and trace records have no backpressure, so
-they need nothing reserved.
+it. A request write (a WRITE miss or a poison rewrite) needs more than two
+free slots, and a writeback needs one. Completions into lam_resp and trace
+records have no backpressure, so they need nothing reserved.
 
 ALU
 ---
@@ -577,10 +577,11 @@ RUSER and WUSER carry one poison bit per line.
        slot
    * - Write slots
      - 34
-     - AWID is the slot. Request writes may use all but the last two free
-       slots, and writebacks may use any free slot
+     - AWID is the slot. Request writes (WRITE misses and poison rewrites)
+       may use all but the last two free slots, and writebacks may use any
+       free slot
    * - Write data buffer
-     - 34
+     - 34 (64 words)
      - Data, strobes and poison of one write, indexed by write slot and
        written at D7
 
@@ -597,9 +598,20 @@ for an older write to its line does not block another slot's data, and a
 reissue takes its beat from its slot. AW and W of one write go in the same
 cycle, or W later.
 
-Writebacks bypass the lock table. They may take any free write slot, and
-request writes leave the last two free slots to them, so that evictions keep
-moving behind a burst of WRITE misses.
+Slot numbers are 6 bits wide on every path, from the pick and from the R and
+B channels, while there are only 34 write slots. The write side reads its
+slot arrays through one-hot selects, so a number past the last slot selects
+nothing, and the write data buffer has a word for each of the 64 numbers (it
+fills one 64-word macro either way). An R or B whose ID names no slot that
+waits for it is dropped before it can free a slot or reach the pipeline.
+
+Eviction and walk writebacks bypass the lock table. They may take any free
+write slot, and request writes leave the last two free slots to them, so
+that evictions keep moving behind a burst of WRITE misses or failed READ
+misses. A poison rewrite is reissued and reported like a writeback, but it
+holds its line's lock, so it counts as a request write. The issue stage
+marks such writes as locked when it takes the slot, and the checker of
+lam_mreq counts the busy slots of each class from that bit.
 
 A writeback whose write response is SLVERR or DECERR keeps its slot, and the
 line's reads stay held. It is issued once more with the same data, full
@@ -696,8 +708,9 @@ memory or flags.
      - The return slot records the poisoned response, and the READ's trace
        record and response come from it. The owner keeps its lock and
        request-buffer entry and is queued for a poison rewrite slot
-       (TR_POISON_WB), which waits for a write slot and writes the line with
-       full strobes and WUSER set. Ownership passes at that write's response
+       (TR_POISON_WB), which waits for a request write slot and writes the
+       line with full strobes and WUSER set. Ownership passes at that write's
+       response
    * - Read returns OKAY with RUSER set
      - Response poisoned. A fill installs the line poisoned
    * - WRITE with poison, or a partial WRITE to a poisoned line

@@ -17,7 +17,8 @@ DV_TESTS := \
   plru_victims \
   plru_locked_handoff \
   hot_fp_line \
-  target_mixed_issue
+  target_mixed_issue \
+  reserved_write_slots
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,
