@@ -10,7 +10,7 @@ as ``proof:NAME``, which runs ``dv/mutants/proofs/NAME`` against the copy.
 
 Each test also runs once on an unmutated copy, and a kill only counts against
 a test that passes there. A test is cut off after ``MUTANT_TIMEOUT`` seconds
-(600) and a proof after ``MUTANT_PROOF_TIMEOUT`` seconds (1800). A time-out
+(900, as for the test suite) and a proof after ``MUTANT_PROOF_TIMEOUT`` seconds (1800). A time-out
 is never a kill. The testbench's own cycle watchdog is.
 
 Outcomes
@@ -162,9 +162,12 @@ Results
    * - survived
      - 0
 
-The whole run took 21 minutes on eight jobs, on a machine shared with other
-work at a load average near 40. The proofs took the times below in that run,
-as wall clock, and as the CPU time that the tools reported.
+The figures come from one run of ``make mutants`` on eight jobs, which took
+22 minutes on a machine shared with other work at a load average of 40 to
+50. In that run the unmutated ``plru_victims`` hit the time limit of 600 s
+then in force, so M19 was run again alone with the 900 s limit, and was
+killed. The proofs took the times below, as wall clock and as the CPU time
+that the tools reported.
 
 .. list-table:: Proof times in ``make mutants``
    :header-rows: 1
@@ -175,21 +178,21 @@ as wall clock, and as the CPU time that the tools reported.
      - CPU
    * - M01
      - ``lam_alu_fp.sby``
-     - 957 s
-     - 824 s over four tasks
+     - 1025 s
+     - 344 s over four tasks
    * - M14
      - ``lam_alu_fp.sby``
-     - 680 s
-     - 418 s over four tasks
+     - 662 s
+     - 368 s over four tasks
    * - M25
      - ``lam_alu_fp_lane.ys``
-     - 318 s
-     - 36 s
+     - 296 s
+     - 31 s
    * - M26
      - ``lam_csr.ys``
-     - 284 s
-     - 29 s
+     - 266 s
+     - 27 s
    * - M16
      - ``lam_intake.ys``
-     - 49 s
-     - 4 s
+     - 37 s
+     - 3 s
