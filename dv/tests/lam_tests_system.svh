@@ -54,6 +54,7 @@ class lock_set_full_test extends lam_test;
   virtual task run();
     line_t same_set[$];
     line_t many[$];
+    line_t fresh[$];
     logic [APB_DATA_W-1:0] count;
 
     start();
@@ -71,6 +72,17 @@ class lock_set_full_test extends lam_test;
     env.mem.latency_max = 420;
     for (int i = 0; i < 8 * 24; i++) many.push_back(make_line(0, i % 32, 3000 + i / 32));
     foreach (many[i]) send(i % NUM_HOSTS, read_req(many[i]));
+    wait_quiet();
+
+    // The arbiter holds requests to a set that is nearly full, so the set
+    // fills only from the requests granted before it was flagged. Eight
+    // hosts sending misses to one lock set back to back give it more of
+    // those than it has ways.
+    for (int index = 0; fresh.size() < 32; index++) begin
+      line_t line = make_line(0, index % 32, 3400 + index);
+      if (lock_set_of(line) == 9) fresh.push_back(line);
+    end
+    foreach (fresh[i]) send(i % NUM_HOSTS, read_req(fresh[i]));
     wait_quiet();
     env.mem.latency_min = 27;
     env.mem.latency_max = 50;
