@@ -32,8 +32,18 @@ class lam_axi_mem;
   int unsigned image_seed;
 
   // LATENCY AND BACKPRESSURE
+  // A response drawn with latency d is valid at the edge d + 1 cycles after
+  // its request (the AR, or the W beat for a write), so the defaults answer
+  // in 28 to 51 cycles. set_answer_cycles() takes the edge distance itself.
   int unsigned latency_min = 27;
   int unsigned latency_max = 50;
+
+  // Early answers replace the range above while set, as a controller that
+  // answers from its own queues would. A share of them come in the cycle
+  // after the request.
+  bit early;
+  int unsigned early_last = 30;
+  int unsigned early_next_permille = 250;
   int unsigned arready_permille = 1000;
   int unsigned awready_permille = 1000;
   int unsigned wready_permille = 1000;
@@ -122,7 +132,16 @@ class lam_axi_mem;
   endfunction
 
   function longint unsigned draw_due(longint unsigned cycle);
+    if (early) begin
+      if ($urandom_range(999) < early_next_permille) return cycle;
+      return cycle + $urandom_range(early_last - 1);
+    end
     return cycle + $urandom_range(latency_max, latency_min);
+  endfunction
+
+  function void set_answer_cycles(int unsigned first, int unsigned last);
+    latency_min = first - 1;
+    latency_max = last - 1;
   endfunction
 
   // ADDRESS CHANNEL RULES
