@@ -13,6 +13,7 @@ package lam_test_pkg;
   `include "lam_tests_mutants.svh"
   `include "lam_tests_accuracy.svh"
   `include "lam_tests_ecc.svh"
+  `include "lam_tests_latency.svh"
 
   function automatic lam_test create_test(string name);
     case (name)
@@ -55,8 +56,14 @@ package lam_test_pkg;
       "ecc_single_bit": begin ecc_single_bit_test t = new(); return t; end
       "ecc_double_bit": begin ecc_double_bit_test t = new(); return t; end
       "hits_back_to_back": begin hits_back_to_back_test t = new(); return t; end
-      default: return create_model_test(name);
+      default: return create_other_test(name);
     endcase
+  endfunction
+
+  function automatic lam_test create_other_test(string name);
+    lam_test t = create_model_test(name);
+    if (t == null) t = create_latency_test(name);
+    return t;
   endfunction
 
 endpackage
