@@ -3,6 +3,7 @@ class lam_axi_mem;
   typedef struct {
     logic [AXI_ID_W-1:0] id;
     line_t line;
+    longint unsigned asked;
     longint unsigned due;
     logic [1:0] resp;
     logic [DATA_W-1:0] data;
@@ -18,6 +19,7 @@ class lam_axi_mem;
   typedef struct {
     logic [AXI_ID_W-1:0] id;
     line_t line;
+    longint unsigned asked;
     longint unsigned due;
     logic [1:0] resp;
     lam_axi_w_t w;
@@ -40,10 +42,12 @@ class lam_axi_mem;
 
   // Early answers replace the range above while set, as a controller that
   // answers from its own queues would. A share of them come in the cycle
-  // after the request.
+  // after the request. A range from early_kept up is still used, because
+  // tests set such latencies to keep slots and cache ways busy.
   bit early;
   int unsigned early_last = 30;
   int unsigned early_next_permille = 250;
+  int unsigned early_kept = 100;
   int unsigned arready_permille = 1000;
   int unsigned awready_permille = 1000;
   int unsigned wready_permille = 1000;
@@ -73,6 +77,9 @@ class lam_axi_mem;
   write_t b_now[NUM_SLICES];
   longint unsigned reads_done[NUM_SLICES];
   longint unsigned writes_done[NUM_SLICES];
+  longint unsigned reads_next_cycle;   // answered in the cycle after the AR
+  longint unsigned writes_next_cycle;  // answered in the cycle after the W beat
+  longint unsigned fastest_answer = '1;
 
   // PREVIOUS EDGE, FOR STABILITY CHECKS
   bit ar_wait[NUM_SLICES];
@@ -132,7 +139,7 @@ class lam_axi_mem;
   endfunction
 
   function longint unsigned draw_due(longint unsigned cycle);
-    if (early) begin
+    if (early && latency_min < early_kept) begin
       if ($urandom_range(999) < early_next_permille) return cycle;
       return cycle + $urandom_range(early_last - 1);
     end
@@ -187,6 +194,7 @@ class lam_axi_mem;
       touch(line);
       read.id = port.ar.id;
       read.line = line;
+      read.asked = cycle;
       read.due = draw_due(cycle);
       read.resp = draw_error(read_err_lines, line, read_err_permille);
       read.data = image_data[line];
@@ -228,6 +236,7 @@ class lam_axi_mem;
       write.id = aw.id;
       write.line = aw.line;
       write.w = ws[s].pop_front();
+      write.asked = cycle;
       write.due = draw_due(cycle);
       writes[s].push_back(write);
     end
@@ -238,6 +247,8 @@ class lam_axi_mem;
       lines_reading[r_now[s].line]--;
       r_busy[s] = 1'b0;
       reads_done[s]++;
+      if (cycle - r_now[s].asked == 1) reads_next_cycle++;
+      if (cycle - r_now[s].asked < fastest_answer) fastest_answer = cycle - r_now[s].asked;
       sb.memory_read(s, r_now[s].line, r_now[s].resp, r_now[s].data, r_now[s].poison, cycle);
     end
 
@@ -249,6 +260,8 @@ class lam_axi_mem;
       lines_writing[write.line]--;
       b_busy[s] = 1'b0;
       writes_done[s]++;
+      if (cycle - write.asked == 1) writes_next_cycle++;
+      if (cycle - write.asked < fastest_answer) fastest_answer = cycle - write.asked;
       if (!resp[1]) begin
         for (int i = 0; i < MASK_W; i++) begin
           if (write.w.strb[i]) image_data[write.line][8*i+:8] = write.w.data[8*i+:8];

@@ -195,6 +195,9 @@ class lam_env;
     $display("end: %0d requests checked, %0d records, %0d memory reads (%0d failed), %0d writes (%0d failed), %0d lines compared",
              sb.checked, sb.all_records[0] + sb.all_records[1], mem.reads_done[0] + mem.reads_done[1],
              mem.reads_failed, mem.writes_done[0] + mem.writes_done[1], mem.writes_failed, count);
+    if (mem.reads_done[0] + mem.reads_done[1] + mem.writes_done[0] + mem.writes_done[1] > 0)
+      $display("memory: fastest answer %0d cycles, %0d reads and %0d writes answered in the next cycle",
+               mem.fastest_answer, mem.reads_next_cycle, mem.writes_next_cycle);
   endtask
 
 endclass
