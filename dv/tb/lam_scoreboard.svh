@@ -317,9 +317,10 @@ class lam_scoreboard;
         ev.txn = txn;
         check_fields(slice, rec, txn);
         if (!status_is_error(rec.status)) check_order(rec, txn);
+        // The write response may already be in, and is matched at once.
         if (rec.miss && rec.op == OP_WRITE) begin
-          ev.job = add_write_job(slice, TR_OP, rec.line);
           owner_writes[rec.line]++;
+          ev.job = add_write_job(slice, TR_OP, rec.line);
         end else if (rec.miss) begin
           take_read(slice, rec.line, ev);
           if (rec.op == OP_READ && ev.has_read && ev.read.resp[1]) owner_writes[rec.line]++;
