@@ -1,6 +1,8 @@
 # TEST LIST
 # Every test runs on the build given by BUILD. The tests in DV_RANDOM_START
 # run a second time with the engine's flops starting from random values.
+# A name ending in _early runs its test with memory answering in 1 to 30
+# cycles.
 DV_TESTS := \
   smoke read_write fetch_add random_mix tag_reuse eviction waiters \
   issue_distance one_line_eight_hosts one_host_spacing write_to_victim set_pressure hot_line \
@@ -14,6 +16,15 @@ DV_TESTS := \
   unlocked_line_back_to_back hits_back_to_back \
   fetching_ops posted_ops issue_distance_fp flush ecc_single_bit ecc_double_bit \
   target_read_stream target_read_stream_spread \
+  random_mix_early tag_reuse_early waiters_early reset_traffic_early \
+  fill_error_early read_miss_error_early writeback_error_early partial_write_poisoned_early \
+  writeback_error_write_queued_early read_errors_back_to_back_early persistent_write_errors_early \
+  write_miss_error_early writes_failing_twice_early poison_rewrite_partial_write_early write_data_by_slot_early \
+  read_errors_without_write_slot_early \
+  eviction_early write_to_victim_early set_pressure_early read_behind_eviction_early \
+  eviction_issue_distance_early read_at_eviction_slot_early \
+  flush_early flush_racing_fold_early flush_racing_eviction_early flush_writeback_retry_eviction_early \
+  flush_write_data_by_slot_early \
   target_hit_latency target_hot_line target_stream target_accuracy posted_stream
 DV_RANDOM_START := random_mix reset_traffic
 

@@ -181,6 +181,7 @@ module tb;
               lam_cfg_pkg::LAM_ECC, lam_cfg_pkg::LAM_CAS128, seed);
     env.sb.verbose = $test$plusargs("verbose");
     test.env = env;
+    env.mem.early = test.early_memory;
     test.cache_lines = lam_cfg_pkg::LAM_CACHE_LINES;
 
     $display("test %s, seed %0d, build COMBINE=%0d HALF=%0d ECC=%0d CAS128=%0d", test_name, seed,

@@ -3,6 +3,7 @@ class lam_test;
   lam_env env;
   int unsigned cache_lines = 256;
   bit read_back = 1'b1;
+  bit early_memory;  // memory answers in 1 to 30 cycles
   bit failed;
 
   virtual task run();

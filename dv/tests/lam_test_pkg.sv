@@ -60,9 +60,14 @@ package lam_test_pkg;
     endcase
   endfunction
 
+  // A name ending in _early runs that test with the memory answering early.
   function automatic lam_test create_other_test(string name);
     lam_test t = create_model_test(name);
     if (t == null) t = create_latency_test(name);
+    if (t == null && name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_early") begin
+      t = create_test(name.substr(0, name.len() - 7));
+      if (t != null) t.early_memory = 1'b1;
+    end
     return t;
   endfunction
 
