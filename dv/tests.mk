@@ -16,6 +16,7 @@ DV_TESTS := \
   unlocked_line_back_to_back hits_back_to_back \
   fetching_ops posted_ops issue_distance_fp flush ecc_single_bit ecc_double_bit \
   target_read_stream target_read_stream_spread \
+  random_memory_errors random_memory_errors_early \
   random_mix_early tag_reuse_early waiters_early reset_traffic_early \
   fill_error_early read_miss_error_early writeback_error_early partial_write_poisoned_early \
   writeback_error_write_queued_early read_errors_back_to_back_early persistent_write_errors_early \

@@ -125,10 +125,43 @@ class target_read_stream_spread_test extends target_read_stream_test;
   endfunction
 endclass
 
+// Random operations of every kind, FLUSHes and memory errors over a few
+// cache sets per slice, so that lines are evicted, written back and filled
+// again while reads and writes fail.
+class random_memory_errors_test extends lam_test;
+  function lam_host_req_t flush_req(line_t line, int unsigned lines);
+    lam_host_req_t req = request(OP_FLUSH, ET_U64, addr_of(line), '0, random_data());
+    req.data[63:0] = 64'(LINE_BYTES * lines);
+    return req;
+  endfunction
+
+  virtual task run();
+    line_t lines[$];
+    start(2);
+    for (int i = 0; i < 96; i++)
+      lines.push_back(make_line($urandom_range(1), $urandom_range(3), $urandom_range(40), $urandom_range(1)));
+    backpressure(900, 900);
+    env.mem.read_err_permille = 50;
+    env.mem.write_err_permille = 50;
+    env.mem.exokay_permille = 50;
+    weight_other = 40;
+    weight_error = 2;
+    foreach (env.hosts[h]) begin
+      for (int i = 0; i < 300; i++) begin
+        line_t line = lines[$urandom_range(lines.size() - 1)];
+        if ($urandom_range(39) == 0) send(h, flush_req(line, $urandom_range(16, 1)), $urandom_range(gap_max));
+        else send(h, random_req(line), $urandom_range(gap_max));
+      end
+    end
+    wait_quiet();
+  endtask
+endclass
+
 function automatic lam_test create_latency_test(string name);
   case (name)
     "target_read_stream": begin target_read_stream_test t = new(); return t; end
     "target_read_stream_spread": begin target_read_stream_spread_test t = new(); return t; end
+    "random_memory_errors": begin random_memory_errors_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
