@@ -578,6 +578,29 @@ Ordering
      - The refill reads memory after the writeback's write response, so it
        sees the written value
 
+Throughput to one line
+~~~~~~~~~~~~~~~~~~~~~~
+
+Requests to one line take effect one at a time, each on the result of the
+one before it. How soon the next request to the line can take effect depends
+only on the earlier operation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 36
+
+   * - Earlier operation on the line
+     - Next request to the line
+   * - READ, WRITE, FETCH_ADD, SWAP, FETCH_MIN, FETCH_MAX (integer and FP),
+       CAS, ADD_P, MIN_P, MAX_P
+     - Can take effect one cycle later
+   * - FETCH_FADD, FADD_P of any format, and the fold made ahead of a request
+     - Takes effect at least four cycles later
+
+A stream of FP adds to one line is therefore served at no more than one
+operation every four cycles, however many hosts send it. The spacing applies
+per line, and requests to other lines of the slice are served in between.
+
 Flow control
 ------------
 
@@ -598,6 +621,35 @@ empty, and when the port's small queue for that slice is full. A slice that is
 backpressured does not stop requests already queued for the other slice. A
 host that stops taking responses fills only its entries and throttles
 only itself: other hosts keep their reserve and the remaining shared entries.
+
+Cache replacement
+-----------------
+
+Each slice caches lines in a set-associative cache of 8 ways. A 256-line slice
+has 32 sets and a 64-line slice has 8, and the set of a line is PA[11:7] or
+PA[9:7]. READ and WRITE misses do not allocate a way. An atomic or posted op
+that misses allocates one when the slice chooses its victim.
+
+Each set keeps a pseudo-LRU tree of seven bits. Node 0 chooses between ways 0
+to 3 (0) and ways 4 to 7 (1). Nodes 1 and 2 choose between the two pairs of
+the lower and upper half, and nodes 3 to 6 between the two ways of pairs 0 to
+3. The bits are 0 after reset. A way is touched when a request to a line that
+has no lock entry takes a new one and finds the line Clean, Dirty,
+Accumulating or Folding, and when it is chosen as a victim. Waiters that are
+later handed the lock do not touch the way. A touch sets each node on the path
+to the way so that it points away from the way. For way w (bits w2 w1 w0),
+node 0 becomes not w2, node 1+w2 becomes not w1, and node 3+2*w2+w1 becomes
+not w0. The other nodes keep their values. Touches take effect in the order in
+which the slice takes in owners and chooses victims, which for requests sent
+one at a time is request order.
+
+The victim is chosen among the ways of the set that are not locked, not
+Filling, Folding or Evicting, and not being written back by a FLUSH walk. If
+one of them holds no line, the lowest-numbered such way is taken. Otherwise
+the tree is followed from node 0, and at each node the side that the node
+points to is taken unless that side holds no candidate way. A miss that finds
+no candidate waits and tries again. A dirty or accumulating victim is written
+back (``TR_WRITEBACK`` with op 0) and a clean one is dropped without a record.
 
 Flush
 -----
@@ -667,6 +719,9 @@ and the interleave keeps their lines disjoint.
 The manager guarantees:
 
 - At most 64 reads and 34 writes outstanding, each with its own ID.
+- At most 32 of those writes are WRITE misses or poison rewrites, which hold
+  their line's lock. The other two write slots are kept for eviction and
+  FLUSH walk writebacks, which hold no lock.
 - Accesses to one line reach memory in the order in which the manager
   reserved their slots. An AW is sent only when no earlier write or read of
   its line is outstanding, and an AR only when no earlier write of its line is
@@ -684,6 +739,10 @@ It assumes of memory:
   WUSER into it.
 - A write answered with SLVERR or DECERR leaves the line's data and poison
   unchanged.
+- Every R and B carries the ID of a read or write that is outstanding. A
+  response with any other ID is a protocol error. The manager accepts it and
+  drops it without effect, unless its ID belongs to an AR or AW that is
+  still waiting for its handshake.
 
 Registers
 ---------

@@ -26,7 +26,12 @@ DV_TESTS := \
   eviction_issue_distance_early read_at_eviction_slot_early \
   flush_early flush_racing_fold_early flush_racing_eviction_early flush_writeback_retry_eviction_early \
   flush_write_data_by_slot_early \
-  target_hit_latency target_hot_line target_stream target_accuracy posted_stream
+  target_hit_latency target_hot_line target_stream target_accuracy posted_stream \
+  plru_victims \
+  plru_locked_handoff \
+  hot_fp_line \
+  target_mixed_issue \
+  reserved_write_slots
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

@@ -39,6 +39,7 @@ class lam_axi_mem;
   // in 28 to 51 cycles. set_answer_cycles() takes the edge distance itself.
   int unsigned latency_min = 27;
   int unsigned latency_max = 50;
+  int unsigned write_extra_latency;  // added to every write response
 
   // Early answers replace the range above while set, as a controller that
   // answers from its own queues would. A share of them come in the cycle
@@ -51,6 +52,7 @@ class lam_axi_mem;
   int unsigned arready_permille = 1000;
   int unsigned awready_permille = 1000;
   int unsigned wready_permille = 1000;
+  int unsigned read_latency_lines[line_t];  // fixed read latency of a line, in place of the drawn one
 
   // ERROR INJECTION
   int unsigned read_err_permille;
@@ -195,7 +197,7 @@ class lam_axi_mem;
       read.id = port.ar.id;
       read.line = line;
       read.asked = cycle;
-      read.due = draw_due(cycle);
+      read.due = read_latency_lines.exists(line) ? cycle + read_latency_lines[line] : draw_due(cycle);
       read.resp = draw_error(read_err_lines, line, read_err_permille);
       read.data = image_data[line];
       read.poison = image_poison[line];
@@ -237,7 +239,7 @@ class lam_axi_mem;
       write.line = aw.line;
       write.w = ws[s].pop_front();
       write.asked = cycle;
-      write.due = draw_due(cycle);
+      write.due = draw_due(cycle) + write_extra_latency;
       writes[s].push_back(write);
     end
 

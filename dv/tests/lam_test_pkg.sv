@@ -13,6 +13,7 @@ package lam_test_pkg;
   `include "lam_tests_mutants.svh"
   `include "lam_tests_accuracy.svh"
   `include "lam_tests_ecc.svh"
+  `include "lam_tests_replacement.svh"
   `include "lam_tests_latency.svh"
 
   function automatic lam_test create_test(string name);
@@ -53,9 +54,13 @@ package lam_test_pkg;
       "target_stream": begin target_stream_test t = new(); return t; end
       "target_accuracy": begin target_accuracy_test t = new(); return t; end
       "posted_stream": begin posted_stream_test t = new(); return t; end
+      "target_mixed_issue": begin target_mixed_issue_test t = new(); return t; end
       "ecc_single_bit": begin ecc_single_bit_test t = new(); return t; end
       "ecc_double_bit": begin ecc_double_bit_test t = new(); return t; end
       "hits_back_to_back": begin hits_back_to_back_test t = new(); return t; end
+      "plru_victims": begin plru_victims_test t = new(); return t; end
+      "plru_locked_handoff": begin plru_locked_handoff_test t = new(); return t; end
+      "hot_fp_line": begin hot_fp_line_test t = new(); return t; end
       default: return create_other_test(name);
     endcase
   endfunction
