@@ -3,6 +3,7 @@ class lam_axi_mem;
   typedef struct {
     logic [AXI_ID_W-1:0] id;
     line_t line;
+    longint unsigned asked;
     longint unsigned due;
     logic [1:0] resp;
     logic [DATA_W-1:0] data;
@@ -18,6 +19,7 @@ class lam_axi_mem;
   typedef struct {
     logic [AXI_ID_W-1:0] id;
     line_t line;
+    longint unsigned asked;
     longint unsigned due;
     logic [1:0] resp;
     lam_axi_w_t w;
@@ -32,9 +34,21 @@ class lam_axi_mem;
   int unsigned image_seed;
 
   // LATENCY AND BACKPRESSURE
+  // A response drawn with latency d is valid at the edge d + 1 cycles after
+  // its request (the AR, or the W beat for a write), so the defaults answer
+  // in 28 to 51 cycles. set_answer_cycles() takes the edge distance itself.
   int unsigned latency_min = 27;
   int unsigned latency_max = 50;
   int unsigned write_extra_latency;  // added to every write response
+
+  // Early answers replace the range above while set, as a controller that
+  // answers from its own queues would. A share of them come in the cycle
+  // after the request. A range from early_kept up is still used, because
+  // tests set such latencies to keep slots and cache ways busy.
+  bit early;
+  int unsigned early_last = 30;
+  int unsigned early_next_permille = 250;
+  int unsigned early_kept = 100;
   int unsigned arready_permille = 1000;
   int unsigned awready_permille = 1000;
   int unsigned wready_permille = 1000;
@@ -65,6 +79,9 @@ class lam_axi_mem;
   write_t b_now[NUM_SLICES];
   longint unsigned reads_done[NUM_SLICES];
   longint unsigned writes_done[NUM_SLICES];
+  longint unsigned reads_next_cycle;   // answered in the cycle after the AR
+  longint unsigned writes_next_cycle;  // answered in the cycle after the W beat
+  longint unsigned fastest_answer = '1;
 
   // PREVIOUS EDGE, FOR STABILITY CHECKS
   bit ar_wait[NUM_SLICES];
@@ -124,7 +141,16 @@ class lam_axi_mem;
   endfunction
 
   function longint unsigned draw_due(longint unsigned cycle);
+    if (early && latency_min < early_kept) begin
+      if ($urandom_range(999) < early_next_permille) return cycle;
+      return cycle + $urandom_range(early_last - 1);
+    end
     return cycle + $urandom_range(latency_max, latency_min);
+  endfunction
+
+  function void set_answer_cycles(int unsigned first, int unsigned last);
+    latency_min = first - 1;
+    latency_max = last - 1;
   endfunction
 
   // ADDRESS CHANNEL RULES
@@ -170,6 +196,7 @@ class lam_axi_mem;
       touch(line);
       read.id = port.ar.id;
       read.line = line;
+      read.asked = cycle;
       read.due = read_latency_lines.exists(line) ? cycle + read_latency_lines[line] : draw_due(cycle);
       read.resp = draw_error(read_err_lines, line, read_err_permille);
       read.data = image_data[line];
@@ -211,6 +238,7 @@ class lam_axi_mem;
       write.id = aw.id;
       write.line = aw.line;
       write.w = ws[s].pop_front();
+      write.asked = cycle;
       write.due = draw_due(cycle) + write_extra_latency;
       writes[s].push_back(write);
     end
@@ -221,6 +249,8 @@ class lam_axi_mem;
       lines_reading[r_now[s].line]--;
       r_busy[s] = 1'b0;
       reads_done[s]++;
+      if (cycle - r_now[s].asked == 1) reads_next_cycle++;
+      if (cycle - r_now[s].asked < fastest_answer) fastest_answer = cycle - r_now[s].asked;
       sb.memory_read(s, r_now[s].line, r_now[s].resp, r_now[s].data, r_now[s].poison, cycle);
     end
 
@@ -232,6 +262,8 @@ class lam_axi_mem;
       lines_writing[write.line]--;
       b_busy[s] = 1'b0;
       writes_done[s]++;
+      if (cycle - write.asked == 1) writes_next_cycle++;
+      if (cycle - write.asked < fastest_answer) fastest_answer = cycle - write.asked;
       if (!resp[1]) begin
         for (int i = 0; i < MASK_W; i++) begin
           if (write.w.strb[i]) image_data[write.line][8*i+:8] = write.w.data[8*i+:8];

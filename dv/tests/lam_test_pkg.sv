@@ -14,6 +14,7 @@ package lam_test_pkg;
   `include "lam_tests_accuracy.svh"
   `include "lam_tests_ecc.svh"
   `include "lam_tests_replacement.svh"
+  `include "lam_tests_latency.svh"
 
   function automatic lam_test create_test(string name);
     case (name)
@@ -60,8 +61,19 @@ package lam_test_pkg;
       "plru_victims": begin plru_victims_test t = new(); return t; end
       "plru_locked_handoff": begin plru_locked_handoff_test t = new(); return t; end
       "hot_fp_line": begin hot_fp_line_test t = new(); return t; end
-      default: return create_model_test(name);
+      default: return create_other_test(name);
     endcase
+  endfunction
+
+  // A name ending in _early runs that test with the memory answering early.
+  function automatic lam_test create_other_test(string name);
+    lam_test t = create_model_test(name);
+    if (t == null) t = create_latency_test(name);
+    if (t == null && name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_early") begin
+      t = create_test(name.substr(0, name.len() - 7));
+      if (t != null) t.early_memory = 1'b1;
+    end
+    return t;
   endfunction
 
 endpackage
