@@ -622,6 +622,16 @@ backpressured does not stop requests already queued for the other slice. A
 host that stops taking responses fills only its entries and throttles
 only itself: other hosts keep their reserve and the remaining shared entries.
 
+Each slice orders requests through a lock table of 128 entries in 16 sets of
+8 ways. An entry lives while its line has an owner or a waiter. Bit i of a
+line's lock set is the XOR of PA[7+i+4k] over every k with 7+i+4k at most 40.
+A request to a line without an entry needs a free way in its set. The slice
+arbiter holds a host's queued request while the request's lock set has at
+most one free way, so that the requests already granted can still be taken
+in. A request that finds no free way when it reaches intake stops the slice's
+intake until a way frees, and each such cycle is counted in ``lock_full``.
+A held request holds the requests of its host to that slice behind it.
+
 Cache replacement
 -----------------
 
