@@ -2,50 +2,53 @@
 module lam_rbuf
   import lam_pkg::*;
   import lam_lcache_pkg::*;
-(
+#(
+    parameter  int unsigned ENTRIES = RBUF_ENTRIES,
+    localparam int unsigned IDX_W   = $clog2(ENTRIES)
+) (
     input logic clk,
     input logic rst_n,
 
     // allocation at intake 1
-    output logic                          rbuf_intake_avail,
-    output logic         [RBUF_IDX_W-1:0] rbuf_intake_idx,
-    input  logic                          intake_rbuf_alloc,
-    input  lam_payload_t                  intake_rbuf_payload,
+    output logic                     rbuf_intake_avail,
+    output logic         [IDX_W-1:0] rbuf_intake_idx,
+    input  logic                     intake_rbuf_alloc,
+    input  lam_payload_t             intake_rbuf_payload,
 
     // request RAM, read at D1 and rewritten at D7
-    input  logic                          pipe_rbuf_rd_valid,
-    input  logic         [RBUF_IDX_W-1:0] pipe_rbuf_rd_idx,
-    output lam_payload_t                  rbuf_pipe_rd_payload,
-    input  logic                          pipe_rbuf_wr_valid,
-    input  logic         [RBUF_IDX_W-1:0] pipe_rbuf_wr_idx,
-    input  lam_payload_t                  pipe_rbuf_wr_payload,
+    input  logic                     pipe_rbuf_rd_valid,
+    input  logic         [IDX_W-1:0] pipe_rbuf_rd_idx,
+    output lam_payload_t             rbuf_pipe_rd_payload,
+    input  logic                     pipe_rbuf_wr_valid,
+    input  logic         [IDX_W-1:0] pipe_rbuf_wr_idx,
+    input  lam_payload_t             pipe_rbuf_wr_payload,
 
     // requesting host
-    input  logic [RBUF_IDX_W-1:0] issue_rbuf_host_idx,
-    output logic [    HOST_W-1:0] rbuf_issue_host,
-    input  logic [RBUF_IDX_W-1:0] miss_rbuf_host_idx,
-    output logic [    HOST_W-1:0] rbuf_miss_host,
+    input  logic [ IDX_W-1:0] issue_rbuf_host_idx,
+    output logic [HOST_W-1:0] rbuf_issue_host,
+    input  logic [ IDX_W-1:0] miss_rbuf_host_idx,
+    output logic [HOST_W-1:0] rbuf_miss_host,
 
     // waiter links
-    input  logic                                       lock_rbuf_link_valid,
-    input  logic      [RBUF_IDX_W-1:0]                 lock_rbuf_link_idx,
-    input  lam_link_t                                  lock_rbuf_link,
-    input  logic      [           1:0][RBUF_IDX_W-1:0] lock_rbuf_next_idx,
-    output lam_link_t [           1:0]                 rbuf_lock_next,
+    input  logic                             lock_rbuf_link_valid,
+    input  logic      [IDX_W-1:0]            lock_rbuf_link_idx,
+    input  lam_link_t                        lock_rbuf_link,
+    input  logic      [      1:0][IDX_W-1:0] lock_rbuf_next_idx,
+    output lam_link_t [      1:0]            rbuf_lock_next,
 
     // entries kept for a poison rewrite
-    input logic                  issue_rbuf_hold_valid,
-    input logic [RBUF_IDX_W-1:0] issue_rbuf_hold_idx,
-    input logic                  pipe_rbuf_release_valid,
-    input logic [RBUF_IDX_W-1:0] pipe_rbuf_release_idx,
+    input logic             issue_rbuf_hold_valid,
+    input logic [IDX_W-1:0] issue_rbuf_hold_idx,
+    input logic             pipe_rbuf_release_valid,
+    input logic [IDX_W-1:0] pipe_rbuf_release_idx,
 
     // response delivered
-    input logic                  resp_rbuf_free_valid,
-    input logic [RBUF_IDX_W-1:0] resp_rbuf_free_idx,
+    input logic             resp_rbuf_free_valid,
+    input logic [IDX_W-1:0] resp_rbuf_free_idx,
 
     // request record has left the slice
-    input logic                  pipe_rbuf_done_valid,
-    input logic [RBUF_IDX_W-1:0] pipe_rbuf_done_idx,
+    input logic             pipe_rbuf_done_valid,
+    input logic [IDX_W-1:0] pipe_rbuf_done_idx,
 
     // extent update drain
     input  logic xtbl_slice_snapshot,
@@ -57,12 +60,12 @@ module lam_rbuf
   // FREE LIST
   // An entry kept for a poison rewrite is freed by whichever comes last of
   // its response delivery and the rewrite's write response.
-  logic [RBUF_ENTRIES-1:0] hold_q;
-  logic [RBUF_ENTRIES-1:0] delivered_q;
+  logic [ENTRIES-1:0] hold_q;
+  logic [ENTRIES-1:0] delivered_q;
   logic [1:0] free_push;
-  logic [1:0][RBUF_IDX_W-1:0] free_idx;
+  logic [1:0][IDX_W-1:0] free_idx;
   logic same_release;
-  logic [$clog2(RBUF_ENTRIES+2)-1:0] unused_free_count;
+  logic [$clog2(ENTRIES+2)-1:0] unused_free_count;
 
   assign same_release = pipe_rbuf_release_valid && resp_rbuf_free_valid
       && (pipe_rbuf_release_idx == resp_rbuf_free_idx);
@@ -73,8 +76,8 @@ module lam_rbuf
   assign free_idx[1] = pipe_rbuf_release_idx;
 
   lam_lock_mfifo #(
-      .WIDTH(RBUF_IDX_W),
-      .DEPTH(RBUF_ENTRIES),
+      .WIDTH(IDX_W),
+      .DEPTH(ENTRIES),
       .PORTS(2),
       .INIT_INDEX(1'b1)
   ) free_list (
@@ -109,7 +112,7 @@ module lam_rbuf
   // REQUEST RAM
   // A rewrite at D7 takes the write port, and intake holds off in that cycle.
   logic ram_write;
-  logic [RBUF_IDX_W-1:0] ram_write_idx;
+  logic [IDX_W-1:0] ram_write_idx;
   lam_payload_t ram_write_data;
   logic [PAYLOAD_W-1:0] ram_read_data;
 
@@ -118,7 +121,7 @@ module lam_rbuf
   assign ram_write_data = pipe_rbuf_wr_valid ? pipe_rbuf_wr_payload : intake_rbuf_payload;
 
   lam_ram_1r1w #(
-      .WORDS(RBUF_ENTRIES),
+      .WORDS(ENTRIES),
       .BITS (PAYLOAD_W)
   ) payload_ram (
       .clk          (clk),
@@ -133,7 +136,7 @@ module lam_rbuf
   assign rbuf_pipe_rd_payload = lam_payload_t'(ram_read_data);
 
   // HOSTS
-  logic [RBUF_ENTRIES-1:0][HOST_W-1:0] host_q;
+  logic [ENTRIES-1:0][HOST_W-1:0] host_q;
 
   always_ff @(posedge clk) begin
     if (intake_rbuf_alloc) begin
@@ -147,7 +150,7 @@ module lam_rbuf
   // WAITER LINKS
   // A link is written when a waiter is appended behind the entry and read
   // only after that, so the array needs no reset.
-  lam_link_t [RBUF_ENTRIES-1:0] next_q;
+  lam_link_t [ENTRIES-1:0] next_q;
 
   always_ff @(posedge clk) begin
     if (lock_rbuf_link_valid) begin
@@ -161,10 +164,10 @@ module lam_rbuf
   // DRAIN
   // The snapshot takes every entry taken in and not yet traced, including
   // one taken in the snapshot cycle.
-  logic [RBUF_ENTRIES-1:0] inflight_q;
-  logic [RBUF_ENTRIES-1:0] inflight_next;
-  logic [RBUF_ENTRIES-1:0] snap_q;
-  logic [RBUF_ENTRIES-1:0] snap_next;
+  logic [ENTRIES-1:0] inflight_q;
+  logic [ENTRIES-1:0] inflight_next;
+  logic [ENTRIES-1:0] snap_q;
+  logic [ENTRIES-1:0] snap_next;
   logic drained_q;
 
   always_comb begin
