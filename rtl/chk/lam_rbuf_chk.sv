@@ -1,26 +1,29 @@
 // Assertions for lam_rbuf, bound into every instance.
 module lam_rbuf_chk
   import lam_pkg::*;
-(
-    input logic                                              clk,
-    input logic                                              rst_n,
-    input logic                                              rbuf_intake_avail,
-    input logic [            RBUF_IDX_W-1:0]                 rbuf_intake_idx,
-    input logic                                              intake_rbuf_alloc,
-    input logic                                              pipe_rbuf_wr_valid,
-    input logic [            RBUF_IDX_W-1:0]                 pipe_rbuf_wr_idx,
-    input logic                                              pipe_rbuf_rd_valid,
-    input logic [            RBUF_IDX_W-1:0]                 pipe_rbuf_rd_idx,
-    input logic                                              issue_rbuf_hold_valid,
-    input logic [            RBUF_IDX_W-1:0]                 issue_rbuf_hold_idx,
-    input logic                                              pipe_rbuf_release_valid,
-    input logic [            RBUF_IDX_W-1:0]                 pipe_rbuf_release_idx,
-    input logic                                              resp_rbuf_free_valid,
-    input logic [            RBUF_IDX_W-1:0]                 resp_rbuf_free_idx,
-    input logic [                       1:0]                 free_push,
-    input logic [                       1:0][RBUF_IDX_W-1:0] free_idx,
-    input logic [          RBUF_ENTRIES-1:0]                 hold_q,
-    input logic [$clog2(RBUF_ENTRIES+2)-1:0]                 free_count
+#(
+    parameter  int unsigned ENTRIES = RBUF_ENTRIES,
+    localparam int unsigned IDX_W   = $clog2(ENTRIES)
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    rbuf_intake_avail,
+    input logic [            IDX_W-1:0]            rbuf_intake_idx,
+    input logic                                    intake_rbuf_alloc,
+    input logic                                    pipe_rbuf_wr_valid,
+    input logic [            IDX_W-1:0]            pipe_rbuf_wr_idx,
+    input logic                                    pipe_rbuf_rd_valid,
+    input logic [            IDX_W-1:0]            pipe_rbuf_rd_idx,
+    input logic                                    issue_rbuf_hold_valid,
+    input logic [            IDX_W-1:0]            issue_rbuf_hold_idx,
+    input logic                                    pipe_rbuf_release_valid,
+    input logic [            IDX_W-1:0]            pipe_rbuf_release_idx,
+    input logic                                    resp_rbuf_free_valid,
+    input logic [            IDX_W-1:0]            resp_rbuf_free_idx,
+    input logic [                  1:0]            free_push,
+    input logic [                  1:0][IDX_W-1:0] free_idx,
+    input logic [          ENTRIES-1:0]            hold_q,
+    input logic [$clog2(ENTRIES+2)-1:0]            free_count
 );
 
   default clocking @(posedge clk);
@@ -29,7 +32,7 @@ module lam_rbuf_chk
   default disable iff (!rst_n);
 
   // ALLOCATION SHADOW
-  logic [RBUF_ENTRIES-1:0] allocated_q;
+  logic [ENTRIES-1:0] allocated_q;
   int unsigned allocated_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -49,7 +52,7 @@ module lam_rbuf_chk
 
   always_comb begin
     allocated_count = 0;
-    for (int entry = 0; entry < RBUF_ENTRIES; entry++) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
       allocated_count += int'(allocated_q[entry]);
     end
   end
@@ -69,7 +72,52 @@ module lam_rbuf_chk
 
   // Every entry is either allocated or on the free list.
   no_loss_a :
-  assert property (int'(free_count) + int'(allocated_count) == RBUF_ENTRIES);
+  assert property (int'(free_count) + int'(allocated_count) == ENTRIES);
+
+  // RETURN AFTER RESPONSE AND RELEASE
+  // An entry is responded from its response delivery and held from a hold
+  // to its release. It must be back on the free list once it is responded
+  // and not held.
+  logic [ENTRIES-1:0] responded_q;
+  logic [ENTRIES-1:0] held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      responded_q <= '0;
+      held_q <= '0;
+    end else begin
+      if (resp_rbuf_free_valid) begin
+        responded_q[resp_rbuf_free_idx] <= 1'b1;
+      end
+      if (issue_rbuf_hold_valid) begin
+        held_q[issue_rbuf_hold_idx] <= 1'b1;
+      end
+      if (pipe_rbuf_release_valid) begin
+        held_q[pipe_rbuf_release_idx] <= 1'b0;
+      end
+      if (intake_rbuf_alloc) begin
+        responded_q[rbuf_intake_idx] <= 1'b0;
+        held_q[rbuf_intake_idx] <= 1'b0;
+      end
+    end
+  end
+
+  offer_unallocated_a :
+  assert property (rbuf_intake_avail |-> !allocated_q[rbuf_intake_idx]);
+
+  offer_while_free_a :
+  assert property (allocated_count < ENTRIES |-> rbuf_intake_avail);
+
+  no_entry_stranded_a :
+  assert property ((allocated_q & responded_q & ~held_q) == '0);
+
+  // The free-list proof assumes these two of the slice.
+  one_response_m :
+  assume property (resp_rbuf_free_valid |-> !responded_q[resp_rbuf_free_idx]);
+
+  hold_before_response_m :
+  assume property (issue_rbuf_hold_valid |-> !responded_q[issue_rbuf_hold_idx]
+      && !(resp_rbuf_free_valid && (resp_rbuf_free_idx == issue_rbuf_hold_idx)));
 
   // REQUEST RAM
   one_ram_writer_a :
@@ -98,7 +146,9 @@ module lam_rbuf_chk
 
 endmodule
 
-bind lam_rbuf lam_rbuf_chk rbuf_chk (
+bind lam_rbuf lam_rbuf_chk #(
+    .ENTRIES(ENTRIES)
+) rbuf_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .rbuf_intake_avail      (rbuf_intake_avail),
