@@ -3,6 +3,8 @@ module lam_hport
   import lam_pkg::*;
 #(
     parameter  int unsigned QUEUE_DEPTH = 2,
+    parameter  int unsigned CAP         = HOST_CAP,
+    parameter  int unsigned RESERVE     = HOST_RESERVE,
     localparam int unsigned SET_FIELD_W = 5
 ) (
     input logic clk,
@@ -36,9 +38,9 @@ module lam_hport
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned RSP_COUNT_W = $clog2(RSP_CREDITS + 1);
   localparam int unsigned NUM_TAGS = 2 ** TAG_W;
-  localparam int unsigned USE_W = $clog2(HOST_CAP + 1);
-  localparam logic [USE_W-1:0] USE_RESERVE = USE_W'(HOST_RESERVE);
-  localparam logic [USE_W-1:0] USE_CAP = USE_W'(HOST_CAP);
+  localparam int unsigned USE_W = $clog2(CAP + 1);
+  localparam logic [USE_W-1:0] USE_RESERVE = USE_W'(RESERVE);
+  localparam logic [USE_W-1:0] USE_CAP = USE_W'(CAP);
   localparam int unsigned ROUTE_W = EXTENT_W + SET_FIELD_W;
   localparam int unsigned SET_LSB = LINE_OFFSET_W + 1;
 

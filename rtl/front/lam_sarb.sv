@@ -3,19 +3,23 @@ module lam_sarb
   import lam_pkg::*;
 #(
     parameter int unsigned LAM_CACHE_LINES = 256,
-    localparam int unsigned SET_FIELD_W = 5
+    parameter int unsigned HOSTS = NUM_HOSTS,
+    parameter int unsigned ENTRIES = RBUF_ENTRIES,
+    parameter int unsigned RESERVE = HOST_RESERVE,
+    localparam int unsigned SET_FIELD_W = 5,
+    localparam int unsigned GRANT_W = $clog2(HOSTS)
 ) (
     input logic clk,
     input logic rst_n,
 
     // HOST PORTS
-    input  logic          [NUM_HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_valid,
-    input  lam_host_req_t [NUM_HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_req,
-    input  logic          [NUM_HOSTS-1:0][NUM_SLICES-1:0][   EXTENT_W-1:0] hport_sarb_extent,
-    input  logic          [NUM_HOSTS-1:0][NUM_SLICES-1:0][SET_FIELD_W-1:0] hport_sarb_set,
-    input  logic          [NUM_HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_shared,
-    input  logic          [NUM_HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_release,
-    output logic          [NUM_HOSTS-1:0][NUM_SLICES-1:0]                  sarb_hport_grant,
+    input  logic          [HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_valid,
+    input  lam_host_req_t [HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_req,
+    input  logic          [HOSTS-1:0][NUM_SLICES-1:0][   EXTENT_W-1:0] hport_sarb_extent,
+    input  logic          [HOSTS-1:0][NUM_SLICES-1:0][SET_FIELD_W-1:0] hport_sarb_set,
+    input  logic          [HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_shared,
+    input  logic          [HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_release,
+    output logic          [HOSTS-1:0][NUM_SLICES-1:0]                  sarb_hport_grant,
 
     // EXTENT UPDATE
     input logic                xtbl_sarb_pending_valid,
@@ -30,7 +34,7 @@ module lam_sarb
 
   localparam int unsigned CACHE_SETS = LAM_CACHE_LINES / CACHE_WAYS;
   localparam int unsigned SET_W = $clog2(CACHE_SETS);
-  localparam int unsigned SHARED_ENTRIES = RBUF_ENTRIES - NUM_HOSTS * HOST_RESERVE;
+  localparam int unsigned SHARED_ENTRIES = ENTRIES - HOSTS * RESERVE;
   localparam int unsigned POOL_W = $clog2(SHARED_ENTRIES + 1);
   localparam logic [POOL_W-1:0] POOL_FULL = POOL_W'(SHARED_ENTRIES);
   localparam int unsigned AGE_THRESHOLD = 16;
@@ -45,30 +49,30 @@ module lam_sarb
   logic [NUM_SLICES-1:0][POOL_W-1:0] pool_q;
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_slice
-    logic           [NUM_HOSTS-1:0] eligible;
-    logic           [NUM_HOSTS-1:0] aged;
-    logic           [NUM_HOSTS-1:0] arb_request;
-    logic           [NUM_HOSTS-1:0] grant_onehot;
-    logic           [NUM_HOSTS-1:0] grant;
-    logic                           grant_valid;
-    logic           [   HOST_W-1:0] grant_index;
-    logic                           take;
-    logic                           pool_empty;
-    logic                           pool_take;
-    logic                           pool_give;
-    logic           [    AGE_W-1:0] age_q         [NUM_HOSTS];
-    logic                           out_valid_q;
-    lam_slice_req_t                 out_q;
-    lam_host_req_t                  granted_req;
-    logic           [NUM_HOSTS-1:0] shared;
-    logic           [NUM_HOSTS-1:0] release_entry;
+    logic           [  HOSTS-1:0] eligible;
+    logic           [  HOSTS-1:0] aged;
+    logic           [  HOSTS-1:0] arb_request;
+    logic           [  HOSTS-1:0] grant_onehot;
+    logic           [  HOSTS-1:0] grant;
+    logic                         grant_valid;
+    logic           [GRANT_W-1:0] grant_index;
+    logic                         take;
+    logic                         pool_empty;
+    logic                         pool_take;
+    logic                         pool_give;
+    logic           [  AGE_W-1:0] age_q         [HOSTS];
+    logic                         out_valid_q;
+    lam_slice_req_t               out_q;
+    lam_host_req_t                granted_req;
+    logic           [  HOSTS-1:0] shared;
+    logic           [  HOSTS-1:0] release_entry;
 
     // ELIGIBILITY
     // A head is held while its extent has an update pending, while its cache
     // set is held by the slice, and while it needs a shared entry and none is free.
     assign pool_empty = (pool_q[slice] == '0);
 
-    for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_host
+    for (genvar host = 0; host < HOSTS; host++) begin : gen_host
       logic                   extent_held;
       logic                   set_held;
       logic [SET_FIELD_W-1:0] set_index;
@@ -107,7 +111,7 @@ module lam_sarb
     assign arb_request = (|aged) ? aged : eligible;
 
     lam_rr_arb #(
-        .N(NUM_HOSTS)
+        .N(HOSTS)
     ) arbiter (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -120,13 +124,13 @@ module lam_sarb
 
     assign grant = take ? grant_onehot : '0;
 
-    for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_grant
+    for (genvar host = 0; host < HOSTS; host++) begin : gen_grant
       assign sarb_hport_grant[host][slice] = grant[host];
     end
 
     always_comb begin
       granted_req = '0;
-      for (int host = 0; host < NUM_HOSTS; host++) begin
+      for (int host = 0; host < HOSTS; host++) begin
         granted_req = granted_req | (grant_onehot[host] ? hport_sarb_req[host][slice] : '0);
       end
     end
@@ -142,7 +146,7 @@ module lam_sarb
 
     always_ff @(posedge clk) begin
       if (take && grant_valid) begin
-        out_q.host <= grant_index;
+        out_q.host <= HOST_W'(grant_index);
         out_q.req  <= granted_req;
       end
     end
@@ -151,7 +155,7 @@ module lam_sarb
     assign sarb_slice_req[slice]   = out_q;
 
     // SHARED POOL
-    for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_pool_in
+    for (genvar host = 0; host < HOSTS; host++) begin : gen_pool_in
       assign shared[host] = hport_sarb_shared[host][slice];
       assign release_entry[host] = hport_sarb_release[host][slice];
     end
