@@ -3,9 +3,11 @@ module lam_hport_chk
   import lam_pkg::*;
 #(
     parameter int unsigned QUEUE_DEPTH = 2,
+    parameter int unsigned CAP = HOST_CAP,
+    parameter int unsigned RESERVE = HOST_RESERVE,
     localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1),
     localparam int unsigned RSP_COUNT_W = $clog2(RSP_CREDITS + 1),
-    localparam int unsigned USE_W = $clog2(HOST_CAP + 1)
+    localparam int unsigned USE_W = $clog2(CAP + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +21,7 @@ module lam_hport_chk
     input lam_host_rsp_t                                     host_rsp,
     input logic          [NUM_SLICES-1:0]                    hport_sarb_valid,
     input lam_host_req_t [NUM_SLICES-1:0]                    hport_sarb_req,
+    input logic          [NUM_SLICES-1:0]                    hport_sarb_shared,
     input logic          [NUM_SLICES-1:0]                    sarb_hport_grant,
     input logic          [NUM_SLICES-1:0]                    slice_hport_rsp_valid,
     input lam_host_rsp_t [NUM_SLICES-1:0]                    slice_hport_rsp,
@@ -74,7 +77,7 @@ module lam_hport_chk
     assert property (sarb_hport_grant[slice] |-> hport_sarb_valid[slice]);
 
     use_at_most_cap_a :
-    assert property (int'(use_q[slice]) <= HOST_CAP);
+    assert property (int'(use_q[slice]) <= CAP);
 
     use_no_underflow_a :
     assert property (slice_hport_rsp_valid[slice] && !sarb_hport_grant[slice]
@@ -91,6 +94,60 @@ module lam_hport_chk
         |=> queue_count[slice] != '0 && $stable(
         hport_sarb_req[slice]
     ));
+  end
+
+  // OUTSTANDING REQUESTS BY TAG
+  // A tag is outstanding at the port from leaving the ingress register until
+  // the host takes its response, and in a slice from its grant until the
+  // slice answers. A FLUSH is outstanding in both slices.
+  logic [2**TAG_W-1:0] host_tags_q;
+  logic [NUM_SLICES-1:0][2**TAG_W-1:0] slice_tags_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_tags_q  <= '0;
+      slice_tags_q <= '0;
+    end else begin
+      if (host_rsp_valid && host_rsp_ready) begin
+        host_tags_q[host_rsp.tag] <= 1'b0;
+      end
+      if (ingress_leave) begin
+        host_tags_q[ingress_q.tag] <= 1'b1;
+      end
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        if (slice_hport_rsp_valid[slice]) begin
+          slice_tags_q[slice][slice_hport_rsp[slice].tag] <= 1'b0;
+        end
+        if (sarb_hport_grant[slice]) begin
+          slice_tags_q[slice][hport_sarb_req[slice].tag] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  tag_not_reused_a :
+  assert property (ingress_leave |-> !host_tags_q[ingress_q.tag]);
+
+  deliver_outstanding_a :
+  assert property (host_rsp_valid && host_rsp_ready |-> host_tags_q[host_rsp.tag]);
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_slice_tags
+    grant_tag_free_a :
+    assert property (sarb_hport_grant[slice] |-> !slice_tags_q[slice][hport_sarb_req[slice].tag]);
+
+    // The proof assumes this of the slice.
+    answer_held_tag_m :
+    assume property (slice_hport_rsp_valid[slice] |-> slice_tags_q[slice][slice_hport_rsp[slice].tag]);
+
+    slice_use_a :
+    assert property (int'(use_q[slice]) == $countones(slice_tags_q[slice]));
+
+    // CAP AND RESERVE
+    grant_below_cap_a :
+    assert property (sarb_hport_grant[slice] |-> int'(use_q[slice]) < CAP);
+
+    reserve_own_a :
+    assert property (int'(use_q[slice]) < RESERVE |-> !hport_sarb_shared[slice]);
   end
 
   // FLUSH JOIN
@@ -168,7 +225,9 @@ module lam_hport_chk
 endmodule
 
 bind lam_hport lam_hport_chk #(
-    .QUEUE_DEPTH(QUEUE_DEPTH)
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .CAP(CAP),
+    .RESERVE(RESERVE)
 ) hport_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -181,6 +240,7 @@ bind lam_hport lam_hport_chk #(
     .host_rsp              (host_rsp),
     .hport_sarb_valid      (hport_sarb_valid),
     .hport_sarb_req        (hport_sarb_req),
+    .hport_sarb_shared     (hport_sarb_shared),
     .sarb_hport_grant      (sarb_hport_grant),
     .slice_hport_rsp_valid (slice_hport_rsp_valid),
     .slice_hport_rsp       (slice_hport_rsp),
