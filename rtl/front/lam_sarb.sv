@@ -136,6 +136,13 @@ module lam_sarb
     end
 
     // ARBITRATE STAGE REGISTER
+    logic [HOST_W-1:0] grant_host;
+
+    always_comb begin
+      grant_host = '0;
+      grant_host[GRANT_W-1:0] = grant_index;
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         out_valid_q <= 1'b0;
@@ -146,7 +153,7 @@ module lam_sarb
 
     always_ff @(posedge clk) begin
       if (take && grant_valid) begin
-        out_q.host <= HOST_W'(grant_index);
+        out_q.host <= grant_host;
         out_q.req  <= granted_req;
       end
     end
