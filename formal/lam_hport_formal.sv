@@ -1,0 +1,404 @@
+// Formal harness of the host ports and the slice arbiter at reduced caps, with a model of each slice.
+module lam_hport_formal
+  import lam_pkg::*;
+#(
+    parameter int unsigned HOSTS = 2,
+    parameter int unsigned CAP = 4,
+    parameter int unsigned RESERVE = 2,
+    parameter int unsigned ENTRIES = 6,  // request-buffer entries per slice
+    parameter int unsigned TAGS = 8,  // tags the hosts use
+    parameter bit TAG_MODEL = 1'b1,  // slices answer by tag, and no FLUSH is sent
+
+    localparam int unsigned SHARED = ENTRIES - HOSTS * RESERVE,
+    localparam int unsigned USE_W = $clog2(CAP + 1),
+    localparam int unsigned POOL_W = $clog2(SHARED + 1),
+    localparam int unsigned CREDIT_W = $clog2(RSP_CREDITS + 1),
+    localparam int unsigned NUM_TAGS = 2 ** TAG_W,
+    localparam int unsigned QUEUE_DEPTH = 2
+) (
+    input logic clk,
+
+    input logic                                 xtbl_ready,
+    input logic          [     HOSTS-1:0]       host_req_valid,
+    input lam_host_req_t [     HOSTS-1:0]       host_req,
+    input logic          [     HOSTS-1:0]       host_rsp_ready,
+    input logic                                 pending_valid,
+    input logic          [  EXTENT_W-1:0]       pending_extent,
+    input logic          [NUM_SLICES-1:0][31:0] set_hold,
+    input logic          [NUM_SLICES-1:0]       slice_ready,
+
+    // slice responses
+    input logic          [HOSTS-1:0][NUM_SLICES-1:0] rsp_valid,
+    input lam_host_rsp_t [HOSTS-1:0][NUM_SLICES-1:0] rsp
+);
+
+  // RESET
+  // Reset is held in the first cycle only.
+  logic started_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  assign rst_n = started_q;
+
+  // HOST PORTS AND ARBITER
+  logic           [     HOSTS-1:0]                                          host_req_ready;
+  logic           [     HOSTS-1:0]                                          host_rsp_valid;
+  lam_host_rsp_t  [     HOSTS-1:0]                                          host_rsp;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          sarb_valid;
+  lam_host_req_t  [     HOSTS-1:0][NUM_SLICES-1:0]                          sarb_req;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][EXTENT_W-1:0]            sarb_extent;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][         4:0]            sarb_set;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          sarb_shared;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          sarb_release;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          grant;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          credit;
+  logic           [NUM_SLICES-1:0]                                          unused_slice_valid;
+  lam_slice_req_t [NUM_SLICES-1:0]                                          unused_slice_req;
+
+  // Internal state read by the properties
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][   USE_W-1:0]            use_count;
+  logic           [     HOSTS-1:0][  NUM_TAGS-1:0]                          tag_busy;
+  logic           [     HOSTS-1:0]                                          ingress_valid;
+  lam_host_req_t  [     HOSTS-1:0]                                          ingress;
+  logic           [     HOSTS-1:0]                                          ingress_leave;
+  logic           [     HOSTS-1:0]                                          flush_active;
+  logic           [     HOSTS-1:0]                                          out_valid;
+  logic           [     HOSTS-1:0][     TAG_W-1:0]                          out_tag;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          credit_pending;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][         1:0]            queue_count;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          queue_read;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          queue_write;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][         1:0][TAG_W-1:0] queue_tag;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][         1:0]            queue_flush;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][         1:0]            route_count;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][         1:0]            rsp_count;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          rsp_read;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          rsp_write;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][         1:0][TAG_W-1:0] rsp_tag;
+  logic           [NUM_SLICES-1:0][    POOL_W-1:0]                          pool;
+
+  for (genvar host = 0; host < HOSTS; host++) begin : gen_host
+    lam_hport #(
+        .CAP    (CAP),
+        .RESERVE(RESERVE)
+    ) hport (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .xtbl_hport_ready      (xtbl_ready),
+        .host_req_valid        (host_req_valid[host]),
+        .host_req_ready        (host_req_ready[host]),
+        .host_req              (host_req[host]),
+        .host_rsp_valid        (host_rsp_valid[host]),
+        .host_rsp_ready        (host_rsp_ready[host]),
+        .host_rsp              (host_rsp[host]),
+        .hport_sarb_valid      (sarb_valid[host]),
+        .hport_sarb_req        (sarb_req[host]),
+        .hport_sarb_extent     (sarb_extent[host]),
+        .hport_sarb_set        (sarb_set[host]),
+        .hport_sarb_shared     (sarb_shared[host]),
+        .hport_sarb_release    (sarb_release[host]),
+        .sarb_hport_grant      (grant[host]),
+        .slice_hport_rsp_valid (rsp_valid[host]),
+        .slice_hport_rsp       (rsp[host]),
+        .hport_slice_rsp_credit(credit[host])
+    );
+
+    assign use_count[host] = hport.use_q;
+    assign tag_busy[host] = hport.tag_busy_q;
+    assign ingress_valid[host] = hport.ingress_valid_q;
+    assign ingress[host] = hport.ingress_q;
+    assign ingress_leave[host] = hport.ingress_leave;
+    assign flush_active[host] = hport.flush_active_q;
+    assign out_valid[host] = hport.out_valid_q;
+    assign out_tag[host] = hport.out_q.tag;
+    assign credit_pending[host] = hport.credit_q;
+
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_slice
+      for (genvar slot = 0; slot < 2; slot++) begin : gen_slot
+        lam_host_req_t queued;
+        lam_host_rsp_t buffered;
+
+        assign queued = hport.gen_queue[slice].queue.storage_q[slot];
+        assign buffered = hport.gen_rsp_buffer[slice].rsp_buffer.storage_q[slot];
+        assign queue_tag[host][slice][slot] = queued.tag;
+        assign queue_flush[host][slice][slot] = (queued.op == OP_FLUSH);
+        assign rsp_tag[host][slice][slot] = buffered.tag;
+      end
+
+      assign queue_count[host][slice] = hport.gen_queue[slice].queue.count_q;
+      assign queue_read[host][slice] = hport.gen_queue[slice].queue.read_pointer_q;
+      assign queue_write[host][slice] = hport.gen_queue[slice].queue.write_pointer_q;
+      assign route_count[host][slice] = hport.gen_queue[slice].route_queue.count_q;
+      assign rsp_count[host][slice] = hport.gen_rsp_buffer[slice].rsp_buffer.count_q;
+      assign rsp_read[host][slice] = hport.gen_rsp_buffer[slice].rsp_buffer.read_pointer_q;
+      assign rsp_write[host][slice] = hport.gen_rsp_buffer[slice].rsp_buffer.write_pointer_q;
+    end
+  end
+
+  lam_sarb #(
+      .HOSTS  (HOSTS),
+      .ENTRIES(ENTRIES),
+      .RESERVE(RESERVE)
+  ) sarb (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .hport_sarb_valid        (sarb_valid),
+      .hport_sarb_req          (sarb_req),
+      .hport_sarb_extent       (sarb_extent),
+      .hport_sarb_set          (sarb_set),
+      .hport_sarb_shared       (sarb_shared),
+      .hport_sarb_release      (sarb_release),
+      .sarb_hport_grant        (grant),
+      .xtbl_sarb_pending_valid (pending_valid),
+      .xtbl_sarb_pending_extent(pending_extent),
+      .slice_sarb_set_hold     (set_hold),
+      .sarb_slice_valid        (unused_slice_valid),
+      .sarb_slice_req          (unused_slice_req),
+      .slice_sarb_ready        (slice_ready)
+  );
+
+  assign pool = sarb.pool_q;
+  assign flush_joined = gen_host[0].hport.flush_release;
+
+  // SLICE MODEL
+  // Per host and slice: the requests granted and not yet answered, by tag
+  // in the tag model and as a count in both, and the response credits.
+  logic [HOSTS-1:0][NUM_SLICES-1:0][NUM_TAGS-1:0] slice_tags_q;
+  logic [HOSTS-1:0][NUM_SLICES-1:0][USE_W:0] slice_count_q;
+  logic [HOSTS-1:0][NUM_SLICES-1:0][CREDIT_W-1:0] credits_q;
+  logic [HOSTS-1:0][NUM_TAGS-1:0] host_tags_q;  // left the ingress, response not taken
+  logic [HOSTS-1:0] deliver;
+
+  for (genvar host = 0; host < HOSTS; host++) begin : gen_deliver
+    assign deliver[host] = host_rsp_valid[host] && host_rsp_ready[host];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slice_tags_q  <= '0;
+      slice_count_q <= '0;
+      host_tags_q   <= '0;
+      for (int host = 0; host < HOSTS; host++) begin
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          credits_q[host][slice] <= CREDIT_W'(RSP_CREDITS);
+        end
+      end
+    end else begin
+      for (int host = 0; host < HOSTS; host++) begin
+        if (deliver[host]) begin
+          host_tags_q[host][host_rsp[host].tag] <= 1'b0;
+        end
+        if (ingress_leave[host]) begin
+          host_tags_q[host][ingress[host].tag] <= 1'b1;
+        end
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          if (rsp_valid[host][slice]) begin
+            slice_tags_q[host][slice][rsp[host][slice].tag] <= 1'b0;
+          end
+          if (grant[host][slice]) begin
+            slice_tags_q[host][slice][sarb_req[host][slice].tag] <= 1'b1;
+          end
+          slice_count_q[host][slice] <= slice_count_q[host][slice]
+              + (USE_W + 1)'(grant[host][slice]) - (USE_W + 1)'(rsp_valid[host][slice]);
+          credits_q[host][slice] <= credits_q[host][slice]
+              + CREDIT_W'(credit[host][slice]) - CREDIT_W'(rsp_valid[host][slice]);
+        end
+      end
+    end
+  end
+
+  // ENVIRONMENT
+  // Hosts use tags below TAGS. A slice answers only a request it holds,
+  // only with a credit, and one host per cycle. In the tag model it answers with the tag of one
+  // of the requests it holds, and no FLUSH is sent.
+  int unsigned answered;
+
+  always_comb begin
+    answered = 0;
+    if (!rst_n) begin
+      assume (host_req_valid == '0);
+      assume (rsp_valid == '0);
+    end else begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        answered = 0;
+        for (int host = 0; host < HOSTS; host++) begin
+          answered += int'(rsp_valid[host][slice]);
+        end
+        assume (answered <= 1);
+      end
+      for (int host = 0; host < HOSTS; host++) begin
+        if (host_req_valid[host]) begin
+          assume (int'(host_req[host].tag) < TAGS);
+          if (TAG_MODEL) begin
+            assume (host_req[host].op != OP_FLUSH);
+          end
+        end
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          if (rsp_valid[host][slice]) begin
+            assume (slice_count_q[host][slice] != '0);
+            assume (credits_q[host][slice] != '0);
+            if (TAG_MODEL) begin
+              assume (slice_tags_q[host][slice][rsp[host][slice].tag]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // PROPERTIES
+  int unsigned held[HOSTS][NUM_SLICES];
+  int unsigned slice_total;
+  int unsigned above_reserve;
+  int unsigned holders;
+
+  always_comb begin
+    slice_total = 0;
+    above_reserve = 0;
+    holders = 0;
+    for (int host = 0; host < HOSTS; host++) begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        held[host][slice] = int'(slice_count_q[host][slice]);
+      end
+    end
+
+    if (rst_n) begin
+      // cap: a host never holds more than CAP requests of a slice
+      for (int host = 0; host < HOSTS; host++) begin
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          assert (held[host][slice] <= CAP);
+          assert (use_count[host][slice] == USE_W'(held[host][slice]));
+        end
+      end
+
+      // reserve: the request buffer of a slice never holds more than
+      // ENTRIES, and a host below its reserve still finds the rest of its
+      // reserve free and is never held for a shared entry
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        slice_total   = 0;
+        above_reserve = 0;
+        for (int host = 0; host < HOSTS; host++) begin
+          slice_total += held[host][slice];
+          if (held[host][slice] > RESERVE) begin
+            above_reserve += held[host][slice] - RESERVE;
+          end
+        end
+        assert (slice_total <= ENTRIES);
+        assert (int'(pool[slice]) + above_reserve == SHARED);
+        for (int host = 0; host < HOSTS; host++) begin
+          if (held[host][slice] < RESERVE) begin
+            assert (slice_total + RESERVE - held[host][slice] <= ENTRIES);
+            assert (!sarb_shared[host][slice]);
+          end
+        end
+      end
+
+      // credits, for the induction step
+      for (int host = 0; host < HOSTS; host++) begin
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          assert (int'(credits_q[host][slice]) + int'(rsp_count[host][slice])
+                  + int'(credit_pending[host][slice]) == RSP_CREDITS);
+          assert (queue_count[host][slice] == route_count[host][slice]);
+          assert (int'(queue_count[host][slice]) <= QUEUE_DEPTH);
+          assert (queue_write[host][slice] == 1'(queue_read[host][slice] + queue_count[host][slice]));
+          assert (rsp_write[host][slice] == 1'(rsp_read[host][slice] + rsp_count[host][slice]));
+        end
+      end
+
+      // tags: a tag leaves the port only while no request of the host with
+      // that tag is outstanding, a slice never holds two requests of a host
+      // with one tag, and the host only receives responses for outstanding tags
+      if (TAG_MODEL) begin
+        for (int host = 0; host < HOSTS; host++) begin
+          if (ingress_leave[host]) begin
+            assert (!host_tags_q[host][ingress[host].tag]);
+          end
+          if (deliver[host]) begin
+            assert (host_tags_q[host][host_rsp[host].tag]);
+          end
+          for (int slice = 0; slice < NUM_SLICES; slice++) begin
+            if (grant[host][slice]) begin
+              assert (!slice_tags_q[host][slice][sarb_req[host][slice].tag]);
+            end
+          end
+        end
+
+        // every outstanding tag is held in exactly one place, for the
+        // induction step
+        for (int host = 0; host < HOSTS; host++) begin
+          assert (!flush_active[host]);
+          assert (tag_busy[host] == host_tags_q[host]);
+          if (ingress_valid[host]) begin
+            assert (int'(ingress[host].tag) < TAGS && ingress[host].op != OP_FLUSH);
+          end
+          for (int slice = 0; slice < NUM_SLICES; slice++) begin
+            assert (held[host][slice] == $countones(slice_tags_q[host][slice]));
+          end
+          assert ((host_tags_q[host] >> TAGS) == '0);
+          if (out_valid[host]) begin
+            assert (int'(out_tag[host]) < TAGS);
+          end
+          for (int slice = 0; slice < NUM_SLICES; slice++) begin
+            assert ((slice_tags_q[host][slice] >> TAGS) == '0);
+            for (int place = 0; place < 2; place++) begin
+              if (place < int'(queue_count[host][slice])) begin
+                assert (int'(queue_tag[host][slice][1'(queue_read[host][slice]+1'(place))]) < TAGS);
+              end
+              if (place < int'(rsp_count[host][slice])) begin
+                assert (int'(rsp_tag[host][slice][1'(rsp_read[host][slice]+1'(place))]) < TAGS);
+              end
+            end
+          end
+          for (int tag = 0; tag < TAGS; tag++) begin
+            holders = int'(out_valid[host] && (out_tag[host] == TAG_W'(tag)));
+            for (int slice = 0; slice < NUM_SLICES; slice++) begin
+              holders += int'(slice_tags_q[host][slice][tag]);
+              for (int place = 0; place < 2; place++) begin
+                if (place < int'(queue_count[host][slice])
+                    && (queue_tag[host][slice][1'(queue_read[host][slice] + 1'(place))]
+                        == TAG_W'(tag))) begin
+                  holders++;
+                end
+                if (place < int'(rsp_count[host][slice])
+                    && (rsp_tag[host][slice][1'(rsp_read[host][slice] + 1'(place))]
+                        == TAG_W'(tag))) begin
+                  holders++;
+                end
+              end
+            end
+            assert (holders == int'(host_tags_q[host][tag]));
+          end
+          for (int slice = 0; slice < NUM_SLICES; slice++) begin
+            for (int place = 0; place < 2; place++) begin
+              if (place < int'(queue_count[host][slice])) begin
+                assert (!queue_flush[host][slice][1'(queue_read[host][slice]+1'(place))]);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // REACHABILITY
+  always_comb begin
+    if (rst_n) begin
+      cover (held[0][0] == CAP);
+      cover (held[0][0] == CAP && held[1][0] == RESERVE - 1);
+      cover (pool[0] == '0 && held[1][0] < RESERVE && grant[1][0]);
+      cover (deliver[0] && ingress_leave[0]);
+      cover (grant[0][0] && rsp_valid[0][0] && sarb_release[0][0]);
+      cover (rsp_count[0][1] == 2'd2);
+    end
+  end
+
+  if (!TAG_MODEL) begin : gen_flush_cover
+    always_comb begin
+      if (rst_n) begin
+        cover (flush_joined);
+      end
+    end
+  end
+
+endmodule
