@@ -58,20 +58,27 @@ model:
 	$(MAKE) -C model
 
 # FORMAL
-# Every task must end in PASS: a proof by induction, or every cover reached.
-FORMAL_TASKS := prove_two_sets prove_one_set cover_two_sets cover_one_set
+# Each task is named unit:task and runs formal/unit.sby. Every task must end
+# in PASS: a proof by induction, or every cover reached.
+FORMAL_TASKS := \
+  lam_lock:prove_two_sets lam_lock:prove_one_set lam_lock:cover_two_sets lam_lock:cover_one_set \
+  lam_lock_mfifo:prove_two_ports lam_lock_mfifo:prove_four_ports lam_lock_mfifo:prove_free_list \
+  lam_lock_mfifo:cover_two_ports lam_lock_mfifo:cover_four_ports lam_lock_mfifo:cover_free_list \
+  lam_rbuf:prove lam_rbuf:cover \
+  lam_hport:prove_tags lam_hport:prove_flush lam_hport:cover_tags lam_hport:cover_flush
 
 formal:
 	@command -v sby >/dev/null || { echo "formal: sby not found" >&2; exit 1; }
 	@mkdir -p $(BUILD_DIR)/formal
-	@for task in $(FORMAL_TASKS); do \
-	  log=$(BUILD_DIR)/formal/lam_lock_$$task.log; \
-	  sby -f -d $(BUILD_DIR)/formal/lam_lock_$$task formal/lam_lock.sby $$task > $$log 2>&1; \
+	@for item in $(FORMAL_TASKS); do \
+	  unit=$${item%%:*}; task=$${item#*:}; \
+	  log=$(BUILD_DIR)/formal/$${unit}_$$task.log; \
+	  sby -f -d $(BUILD_DIR)/formal/$${unit}_$$task formal/$$unit.sby $$task > $$log 2>&1; \
 	  status=$$?; \
 	  if [ $$status -ne 0 ] || ! grep -q "DONE (PASS, rc=0)" $$log; then \
-	    tail -n 20 $$log >&2; echo "formal: $$task did not pass, see $$log" >&2; exit 1; \
+	    tail -n 20 $$log >&2; echo "formal: $$item did not pass, see $$log" >&2; exit 1; \
 	  fi; \
-	  echo "formal: $$task passed in $$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log) s"; \
+	  echo "formal: $$item passed in $$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log) s"; \
 	done
 
 # MUTANTS
