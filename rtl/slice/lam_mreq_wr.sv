@@ -3,6 +3,9 @@ module lam_mreq_wr
   import lam_pkg::*;
 #(
     parameter int unsigned SLICE_ID = 0,
+    parameter int unsigned SLOTS = WR_SLOTS,
+    parameter int unsigned RESERVED = WB_RESERVED_SLOTS,
+    localparam int unsigned SLOT_W = $clog2(SLOTS),
     localparam int unsigned READ_COUNT_W = $clog2(RD_SLOTS + 1),
     localparam int unsigned SLOT_LINE_W = LINE_ADDR_W - 1
 ) (
@@ -10,25 +13,25 @@ module lam_mreq_wr
     input logic rst_n,
 
     // write slots
-    output logic                           mreq_lcache_wr_can_req,
-    output logic                           mreq_lcache_wr_can_wb,
-    output logic           [WR_SLOT_W-1:0] mreq_lcache_wr_slot,
-    input  logic                           lcache_mreq_wr_alloc_valid,
-    input  lam_mwr_alloc_t                 lcache_mreq_wr_alloc,
-    input  logic                           lcache_mreq_wr_data_valid,
-    input  lam_mwr_data_t                  lcache_mreq_wr_data,
-    output logic                           mreq_lcache_wr_done_valid,
-    output lam_mwr_done_t                  mreq_lcache_wr_done,
+    output logic                        mreq_lcache_wr_can_req,
+    output logic                        mreq_lcache_wr_can_wb,
+    output logic           [SLOT_W-1:0] mreq_lcache_wr_slot,
+    input  logic                        lcache_mreq_wr_alloc_valid,
+    input  lam_mwr_alloc_t              lcache_mreq_wr_alloc,
+    input  logic                        lcache_mreq_wr_data_valid,
+    input  lam_mwr_data_t               lcache_mreq_wr_data,
+    output logic                        mreq_lcache_wr_done_valid,
+    output lam_mwr_done_t               mreq_lcache_wr_done,
 
     // hazards against the read slots
     input  logic [ SLOT_LINE_W-1:0] rd_wr_line,
     output logic                    wr_rd_hold_valid,
-    output logic [   WR_SLOT_W-1:0] wr_rd_hold_slot,
+    output logic [      SLOT_W-1:0] wr_rd_hold_slot,
     input  logic [READ_COUNT_W-1:0] rd_wr_wait_count,
     output logic                    wr_rd_free_valid,
-    output logic [   WR_SLOT_W-1:0] wr_rd_free_slot,
+    output logic [      SLOT_W-1:0] wr_rd_free_slot,
     input  logic                    rd_wr_release_valid,
-    input  logic [   WR_SLOT_W-1:0] rd_wr_release_slot,
+    input  logic [      SLOT_W-1:0] rd_wr_release_slot,
     output logic                    wr_rd_contained,
 
     // AXI4 write channels
@@ -54,10 +57,10 @@ module lam_mreq_wr
   // Line bit 0 is the slice bit, the same for every line of this slice, so
   // slots keep only the bits above it.
   localparam logic SLICE_BIT_VALUE = SLICE_ID[0];
-  localparam logic [WR_SLOTS-1:0] ONE_SLOT = WR_SLOTS'(1);
-  localparam int unsigned FREE_COUNT_W = $clog2(WR_SLOTS + 1);
-  localparam logic [FREE_COUNT_W-1:0] ALL_FREE = FREE_COUNT_W'(WR_SLOTS);
-  localparam logic [FREE_COUNT_W-1:0] WRITEBACK_ONLY = FREE_COUNT_W'(WB_RESERVED_SLOTS);
+  localparam logic [SLOTS-1:0] ONE_SLOT = SLOTS'(1);
+  localparam int unsigned FREE_COUNT_W = $clog2(SLOTS + 1);
+  localparam logic [FREE_COUNT_W-1:0] ALL_FREE = FREE_COUNT_W'(SLOTS);
+  localparam logic [FREE_COUNT_W-1:0] WRITEBACK_ONLY = FREE_COUNT_W'(RESERVED);
 
   typedef logic [SLOT_LINE_W-1:0] slot_line_t;
 
@@ -74,67 +77,68 @@ module lam_mreq_wr
   } data_entry_t;
 
   // The slot number is the AXI ID, and the slice bit is line bit 0.
-  if ((WR_SLOT_W != AXI_ID_W) || (SLICE_BIT != LINE_OFFSET_W)) begin : gen_layout_check
+  if ((SLOT_W > AXI_ID_W) || (SLICE_BIT != LINE_OFFSET_W)) begin : gen_layout_check
     $error("lam_mreq_wr: slot and line layout do not match lam_pkg");
   end
 
-  function automatic logic [WR_SLOT_W-1:0] slot_index(logic [WR_SLOTS-1:0] onehot);
-    logic [WR_SLOT_W-1:0] index;
+  function automatic logic [SLOT_W-1:0] slot_index(logic [SLOTS-1:0] onehot);
+    logic [SLOT_W-1:0] index;
     index = '0;
-    for (int slot = 0; slot < WR_SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       if (onehot[slot]) begin
-        index |= WR_SLOT_W'(slot);
+        index |= SLOT_W'(slot);
       end
     end
     return index;
   endfunction
 
   // SLOT STATE
-  logic [WR_SLOTS-1:0] busy_q;
-  logic [WR_SLOTS-1:0] data_valid_q;  // write data is in the buffer
-  logic [WR_SLOTS-1:0] issued_q;  // taken by the AW issue stage
-  logic [WR_SLOTS-1:0] retry_q;  // first writeback attempt failed
-  logic [WR_SLOTS-1:0] tail_q;  // youngest busy slot of its line
-  logic [WR_SLOTS-1:0] pred_valid_q;  // an older busy slot has the same line
-  logic [WR_SLOTS-1:0][WR_SLOT_W-1:0] pred_slot_q;
-  logic [WR_SLOTS-1:0][READ_COUNT_W-1:0] read_wait_q;  // older reads of the line still busy
-  slot_line_t [WR_SLOTS-1:0] line_q;
-  slot_info_t [WR_SLOTS-1:0] info_q;
+  logic [SLOTS-1:0] busy_q;
+  logic [SLOTS-1:0] data_valid_q;  // write data is in the buffer
+  logic [SLOTS-1:0] issued_q;  // taken by the AW issue stage
+  logic [SLOTS-1:0] retry_q;  // first writeback attempt failed
+  logic [SLOTS-1:0] tail_q;  // youngest busy slot of its line
+  logic [SLOTS-1:0] pred_valid_q;  // an older busy slot has the same line
+  logic [SLOTS-1:0][SLOT_W-1:0] pred_slot_q;
+  logic [SLOTS-1:0][READ_COUNT_W-1:0] read_wait_q;  // older reads of the line still busy
+  slot_line_t [SLOTS-1:0] line_q;
+  slot_info_t [SLOTS-1:0] info_q;
   logic [FREE_COUNT_W-1:0] free_count_q;
   logic [FREE_COUNT_W-1:0] free_count_d;
   logic can_req_q;
   logic can_wb_q;
   logic contained_q;
 
-  logic [WR_SLOT_W-1:0] free_slot;
+  logic [SLOT_W-1:0] free_slot;
   logic alloc;
-  logic [WR_SLOTS-1:0] alloc_onehot;
-  logic [WR_SLOTS-1:0] data_onehot;
-  logic [WR_SLOTS-1:0] release_onehot;
+  logic [SLOTS-1:0] alloc_onehot;
+  logic [SLOT_W-1:0] data_slot;
+  logic [SLOTS-1:0] data_onehot;
+  logic [SLOTS-1:0] release_onehot;
   slot_line_t alloc_line;
   slot_line_t read_line;
-  logic [WR_SLOTS-1:0] live_tail;
-  logic [WR_SLOTS-1:0] alloc_match;
-  logic [WR_SLOTS-1:0] read_match;
+  logic [SLOTS-1:0] live_tail;
+  logic [SLOTS-1:0] alloc_match;
+  logic [SLOTS-1:0] read_match;
   logic read_alloc_match;
 
   logic finish;
   logic reissue;
-  logic [WR_SLOTS-1:0] finish_onehot;
-  logic [WR_SLOTS-1:0] reissue_onehot;
+  logic [SLOTS-1:0] finish_onehot;
+  logic [SLOTS-1:0] reissue_onehot;
 
-  logic [WR_SLOTS-1:0] eligible;
-  logic [WR_SLOTS-1:0] pick_onehot;
-  logic [WR_SLOT_W-1:0] pick_slot;
+  logic [SLOTS-1:0] eligible;
+  logic [SLOTS-1:0] pick_onehot;
+  logic [SLOT_W-1:0] pick_slot;
 
   // SLOT RESERVATION
   // The lowest free slot is offered every cycle. Request writes leave the
-  // last WB_RESERVED_SLOTS free slots to writebacks.
+  // last RESERVED free slots to writebacks.
   always_comb begin
     free_slot = '0;
-    for (int slot = WR_SLOTS - 1; slot >= 0; slot--) begin
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       if (!busy_q[slot]) begin
-        free_slot = WR_SLOT_W'(slot);
+        free_slot = SLOT_W'(slot);
       end
     end
   end
@@ -144,8 +148,9 @@ module lam_mreq_wr
   assign mreq_lcache_wr_can_wb = can_wb_q;
 
   assign alloc = lcache_mreq_wr_alloc_valid;
+  assign data_slot = lcache_mreq_wr_data.slot[SLOT_W-1:0];
   assign alloc_onehot = alloc ? (ONE_SLOT << free_slot) : '0;
-  assign data_onehot = lcache_mreq_wr_data_valid ? (ONE_SLOT << lcache_mreq_wr_data.slot) : '0;
+  assign data_onehot = lcache_mreq_wr_data_valid ? (ONE_SLOT << data_slot) : '0;
   assign release_onehot = rd_wr_release_valid ? (ONE_SLOT << rd_wr_release_slot) : '0;
 
   always_comb begin
@@ -173,8 +178,8 @@ module lam_mreq_wr
   // The number of older reads a new write waits for arrives one cycle after
   // its reservation, and the slot is not issued before it is loaded.
   logic count_pending_q;
-  logic [WR_SLOT_W-1:0] count_slot_q;
-  logic [WR_SLOTS-1:0] count_onehot;
+  logic [SLOT_W-1:0] count_slot_q;
+  logic [SLOTS-1:0] count_onehot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,7 +205,7 @@ module lam_mreq_wr
   assign read_line = rd_wr_line;
   assign live_tail = busy_q & tail_q & ~finish_onehot;
 
-  for (genvar slot = 0; slot < WR_SLOTS; slot++) begin : gen_match
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_match
     assign alloc_match[slot] = live_tail[slot] && (line_q[slot] == alloc_line);
     assign read_match[slot]  = live_tail[slot] && (line_q[slot] == read_line);
   end
@@ -210,7 +215,7 @@ module lam_mreq_wr
   assign wr_rd_hold_slot  = read_alloc_match ? free_slot : slot_index(read_match);
 
   // SLOT STATE UPDATE
-  for (genvar slot = 0; slot < WR_SLOTS; slot++) begin : gen_slot
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
     logic pred_release;
 
     assign pred_release = finish && (pred_slot_q[slot] == wr_rd_free_slot);
@@ -305,13 +310,13 @@ module lam_mreq_wr
   // One entry per slot, written at D7 and read in AW order, so a slot held
   // behind its line never blocks another slot's data, and a reissue reads its
   // own entry again.
-  localparam int unsigned W_QUEUE_COUNT_W = $clog2(WR_SLOTS + 1);
+  localparam int unsigned W_QUEUE_COUNT_W = $clog2(SLOTS + 1);
 
   data_entry_t data_write;
   data_entry_t data_entry;
   logic w_queue_valid;
   logic w_queue_ready;
-  logic [WR_SLOT_W-1:0] w_queue_slot;
+  logic [SLOT_W-1:0] w_queue_slot;
   logic [W_QUEUE_COUNT_W-1:0] w_queue_count;
   logic w_advance;
   logic w_read;
@@ -326,7 +331,7 @@ module lam_mreq_wr
       };
 
   lam_ram_1r1w #(
-      .WORDS(WR_SLOTS),
+      .WORDS(SLOTS),
       .BITS ($bits(data_entry_t))
   ) data_buffer (
       .clk          (clk),
@@ -334,19 +339,19 @@ module lam_mreq_wr
       .read_address (w_queue_slot),
       .read_data    (data_entry),
       .write_enable (lcache_mreq_wr_data_valid),
-      .write_address(lcache_mreq_wr_data.slot),
+      .write_address(data_slot),
       .write_data   (data_write)
   );
 
   // AW ISSUE
   // A slot may go once it has its data and no older busy access to its line.
-  for (genvar slot = 0; slot < WR_SLOTS; slot++) begin : gen_eligible
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_eligible
     assign eligible[slot] = busy_q[slot] && data_valid_q[slot] && !issued_q[slot]
         && !pred_valid_q[slot] && !count_onehot[slot] && (read_wait_q[slot] == '0);
   end
 
   lam_mreq_issue #(
-      .N(WR_SLOTS)
+      .N(SLOTS)
   ) aw_issue (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -363,14 +368,14 @@ module lam_mreq_wr
   // Slots enter this queue when their AW is accepted, so W never leads AW
   // and every queued slot has its data. At most one entry per slot.
   lam_fifo #(
-      .WIDTH(WR_SLOT_W),
-      .DEPTH(WR_SLOTS)
+      .WIDTH(SLOT_W),
+      .DEPTH(SLOTS)
   ) w_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (axi_awvalid && axi_awready),
       .in_ready (w_queue_ready),
-      .in_data  (axi_aw.id),
+      .in_data  (axi_aw.id[SLOT_W-1:0]),
       .out_valid(w_queue_valid),
       .out_ready(w_advance),
       .out_data (w_queue_slot),
@@ -409,16 +414,16 @@ module lam_mreq_wr
   // B CAPTURE
   // BREADY stays low in reset and high after it. The slot's fields are
   // looked up here so that the response logic works from flops.
-  logic                       bready_q;
-  logic                       b_take;
-  logic       [WR_SLOT_W-1:0] b_slot;
-  logic                       b_valid_q;
-  logic       [WR_SLOT_W-1:0] b_slot_q;
-  logic                       b_error_q;
-  logic                       b_retried_q;
-  slot_info_t                 b_info_q;
-  slot_line_t                 b_line_q;
-  logic                       unused_b_fields;
+  logic                    bready_q;
+  logic                    b_take;
+  logic       [SLOT_W-1:0] b_slot;
+  logic                    b_valid_q;
+  logic       [SLOT_W-1:0] b_slot_q;
+  logic                    b_error_q;
+  logic                    b_retried_q;
+  slot_info_t              b_info_q;
+  slot_line_t              b_line_q;
+  logic                    unused_b_fields;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -430,7 +435,7 @@ module lam_mreq_wr
 
   assign axi_bready = bready_q;
   assign b_take = axi_bvalid && bready_q;
-  assign b_slot = axi_b.id;
+  assign b_slot = axi_b.id[SLOT_W-1:0];
 
   // EXOKAY counts as OKAY.
   assign unused_b_fields = axi_b.resp[0];
