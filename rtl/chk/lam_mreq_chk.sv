@@ -359,6 +359,121 @@ module lam_mreq_chk
       {mreq_lcache_ret.ctx, mreq_lcache_ret.err, mreq_lcache_ret.poison}
   ));
 
+  // WRITE SLOT MODEL
+  // Per write slot, from the ports: busy from its reservation until the
+  // cycle after its final B, whether it is a writeback, its line, its
+  // reservation stamp and its data. A writeback whose first B fails goes out
+  // once more with full strobes and poison. AWs owing their W are kept in
+  // order in a ring.
+  localparam int unsigned RING = 64;
+
+  logic [WR_SLOTS-1:0] model_busy_q;
+  logic [WR_SLOTS-1:0] model_writeback_q;
+  logic [WR_SLOTS-1:0] model_retry_q;
+  logic [WR_SLOTS-1:0][SLOT_LINE_W-1:0] model_line_q;
+  longint model_stamp_q[WR_SLOTS];
+  longint next_stamp_q;
+  logic [WR_SLOTS-1:0][DATA_W-1:0] model_data_q;
+  logic [WR_SLOTS-1:0][MASK_W-1:0] model_strb_q;
+  logic [WR_SLOTS-1:0] model_poison_q;
+  logic [WR_SLOT_W-1:0] w_ring_q[RING];
+  int w_ring_read_q;
+  logic b_held_q;
+  logic [WR_SLOT_W-1:0] b_held_slot_q;
+  logic b_held_error_q;
+  logic b_reissue;
+
+  assign b_reissue = b_held_q && b_held_error_q && model_writeback_q[b_held_slot_q]
+      && !model_retry_q[b_held_slot_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_busy_q <= '0;
+      next_stamp_q <= 0;
+      w_ring_read_q <= 0;
+      b_held_q <= 1'b0;
+    end else begin
+      b_held_q <= b_take;
+      if (b_take) begin
+        b_held_slot_q  <= b_slot;
+        b_held_error_q <= axi_b.resp[1];
+      end
+      if (b_held_q) begin
+        if (b_reissue) begin
+          model_retry_q[b_held_slot_q] <= 1'b1;
+        end else begin
+          model_busy_q[b_held_slot_q] <= 1'b0;
+        end
+      end
+      if (lcache_mreq_wr_alloc_valid) begin
+        model_busy_q[mreq_lcache_wr_slot] <= 1'b1;
+        model_writeback_q[mreq_lcache_wr_slot] <= lcache_mreq_wr_alloc.writeback;
+        model_retry_q[mreq_lcache_wr_slot] <= 1'b0;
+        model_line_q[mreq_lcache_wr_slot] <= lcache_mreq_wr_alloc.line[LINE_ADDR_W-1:1];
+        model_stamp_q[mreq_lcache_wr_slot] <= next_stamp_q;
+        next_stamp_q <= next_stamp_q + 1;
+      end
+      if (lcache_mreq_wr_data_valid) begin
+        model_data_q[lcache_mreq_wr_data.slot]   <= lcache_mreq_wr_data.data;
+        model_strb_q[lcache_mreq_wr_data.slot]   <= lcache_mreq_wr_data.strb;
+        model_poison_q[lcache_mreq_wr_data.slot] <= lcache_mreq_wr_data.poison;
+      end
+      if (aw_take) begin
+        w_ring_q[(w_ring_read_q+w_owed_q)%RING] <= axi_aw.id;
+      end
+      if (w_take) begin
+        w_ring_read_q <= (w_ring_read_q + 1) % RING;
+      end
+    end
+  end
+
+  logic aw_behind_older;
+  logic [WR_SLOT_W-1:0] w_slot;
+  int model_requests;
+  int model_writebacks;
+
+  assign w_slot = w_ring_q[w_ring_read_q];
+
+  always_comb begin
+    aw_behind_older  = 1'b0;
+    model_requests   = 0;
+    model_writebacks = 0;
+    for (int slot = 0; slot < WR_SLOTS; slot++) begin
+      if (model_busy_q[slot] && (model_line_q[slot] == aw_line)
+          && (model_stamp_q[slot] < model_stamp_q[axi_aw.id])) begin
+        aw_behind_older = 1'b1;
+      end
+      model_requests += int'(model_busy_q[slot] && !model_writeback_q[slot]);
+      model_writebacks += int'(model_busy_q[slot] && model_writeback_q[slot]);
+    end
+  end
+
+  // No write slot lost or duplicated: the unit's busy slots are the model's.
+  write_slots_match_a :
+  assert property (write_busy == model_busy_q);
+
+  // Writes to one line reach AW in reservation order.
+  aw_reservation_order_a :
+  assert property (aw_take |-> !aw_behind_older);
+
+  // Each W beat carries the data of the AW it follows, a reissue with full
+  // strobes and poison.
+  w_data_of_aw_a :
+  assert property (w_take |-> axi_w.data == model_data_q[w_slot]
+      && axi_w.strb == (model_retry_q[w_slot] ? '1 : model_strb_q[w_slot])
+      && axi_w.user == (model_poison_q[w_slot] || model_retry_q[w_slot]));
+
+  // Requests leave the reserved slots to writebacks.
+  requests_leave_reserve_a :
+  assert property (model_requests <= WR_SLOTS - WB_RESERVED_SLOTS);
+
+  writeback_finds_slot_a :
+  assert property (model_writebacks < WB_RESERVED_SLOTS |-> mreq_lcache_wr_can_wb);
+
+  // A B is acted on in the next cycle, by a done or a reissue.
+  b_acted_on_a :
+  assert property (b_take |=> mreq_lcache_wr_done_valid || b_reissue);
+
   // COVERAGE
   read_held_c :
   cover property (read_busy != '0 && !(&read_issued));
