@@ -16,7 +16,8 @@ DV_TESTS := \
   target_hit_latency target_hot_line target_stream target_accuracy posted_stream \
   plru_victims \
   plru_locked_handoff \
-  hot_fp_line
+  hot_fp_line \
+  target_mixed_issue
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,
