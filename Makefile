@@ -59,13 +59,15 @@ model:
 
 # FORMAL
 # Each task is named unit:task and runs formal/unit.sby. Every task must end
-# in PASS: a proof by induction, or every cover reached.
+# in PASS: a proof by induction, a bounded check to its full depth, or every
+# cover reached.
 FORMAL_TASKS := \
   lam_lock:prove_two_sets lam_lock:prove_one_set lam_lock:cover_two_sets lam_lock:cover_one_set \
   lam_lock_mfifo:prove_two_ports lam_lock_mfifo:prove_four_ports lam_lock_mfifo:prove_free_list \
   lam_lock_mfifo:cover_two_ports lam_lock_mfifo:cover_four_ports lam_lock_mfifo:cover_free_list \
   lam_rbuf:prove lam_rbuf:cover \
-  lam_hport:prove_tags lam_hport:prove_flush lam_hport:cover_tags lam_hport:cover_flush
+  lam_hport:prove_tags lam_hport:prove_flush lam_hport:cover_tags lam_hport:cover_flush \
+  lam_mreq_wr:prove lam_mreq_wr:bound lam_mreq_wr:cover
 
 formal:
 	@command -v sby >/dev/null || { echo "formal: sby not found" >&2; exit 1; }
