@@ -719,6 +719,9 @@ and the interleave keeps their lines disjoint.
 The manager guarantees:
 
 - At most 64 reads and 34 writes outstanding, each with its own ID.
+- At most 32 of those writes are WRITE misses or poison rewrites, which hold
+  their line's lock. The other two write slots are kept for eviction and
+  FLUSH walk writebacks, which hold no lock.
 - Accesses to one line reach memory in the order in which the manager
   reserved their slots. An AW is sent only when no earlier write or read of
   its line is outstanding, and an AR only when no earlier write of its line is
@@ -736,6 +739,10 @@ It assumes of memory:
   WUSER into it.
 - A write answered with SLVERR or DECERR leaves the line's data and poison
   unchanged.
+- Every R and B carries the ID of a read or write that is outstanding. A
+  response with any other ID is a protocol error. The manager accepts it and
+  drops it without effect, unless its ID belongs to an AR or AW that is
+  still waiting for its handshake.
 
 Registers
 ---------
