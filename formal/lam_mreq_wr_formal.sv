@@ -159,6 +159,7 @@ module lam_mreq_wr_formal
   // register. A writeback whose first B fails goes out once more.
   logic [SLOTS-1:0] busy_q;
   logic [SLOTS-1:0] writeback_q;
+  logic [SLOTS-1:0] locked_q;  // request class, never in a reserved slot
   slot_line_t [SLOTS-1:0] line_q;
   logic [SLOTS-1:0][SLOTS-1:0] older_q;  // [x][s]: x was reserved before s
   logic [SLOTS-1:0] has_data_q;
@@ -299,6 +300,7 @@ module lam_mreq_wr_formal
       if (alloc_valid) begin
         busy_q[new_slot] <= 1'b1;
         writeback_q[new_slot] <= alloc.writeback;
+        locked_q[new_slot] <= alloc.locked;
         line_q[new_slot] <= new_line;
         has_data_q[new_slot] <= 1'b0;
         retry_q[new_slot] <= 1'b0;
@@ -312,8 +314,10 @@ module lam_mreq_wr_formal
   end
 
   // ENVIRONMENT
-  // The cache reserves a slot only while the slot kind may have one, for a
-  // line of this slice (two lines here), and sends the data of a busy slot
+  // The cache reserves a slot only while the slot's class may have one (a
+  // write that holds its line's lock is a request write, every other one is
+  // a writeback), for a line of this slice (two lines here), and sends the
+  // data of a busy slot
   // once, after its reservation. The read side releases a slot only while
   // it waits for reads. Memory answers a write with one B, after its W.
   // Answering, memory is always ready, B comes B_DELAY cycles after W, the
@@ -330,7 +334,8 @@ module lam_mreq_wr_formal
       assume (!alloc_valid && !data_valid && !release_valid && !bvalid);
     end else begin
       if (alloc_valid) begin
-        assume (alloc.writeback ? can_wb : can_req);
+        assume (alloc.locked ? can_req : can_wb);
+        assume (alloc.writeback || alloc.locked);
         assume (alloc.line[0] == 1'b0);
         assume ((alloc.line >> 2) == '0);
       end
@@ -393,8 +398,8 @@ module lam_mreq_wr_formal
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
       busy_count += int'(busy_q[slot]);
-      request_count += int'(busy_q[slot] && !writeback_q[slot]);
-      writeback_count += int'(busy_q[slot] && writeback_q[slot]);
+      request_count += int'(busy_q[slot] && locked_q[slot]);
+      writeback_count += int'(busy_q[slot] && !locked_q[slot]);
     end
 
     // The bounded task checks completion only, since the prove task covers
@@ -414,8 +419,8 @@ module lam_mreq_wr_formal
         assert (done.err == (b_error_q[free_slot] || retry_q[free_slot]));
       end
 
-      // reserved slots: requests never hold more than SLOTS - RESERVED, so
-      // a writeback finds a slot while fewer than RESERVED writebacks are busy
+      // reserved slots: request writes never hold more than SLOTS - RESERVED,
+      // so a writeback finds a slot while fewer than RESERVED are busy
       assert (request_count <= SLOTS - RESERVED);
       assert (can_wb == (busy_count < SLOTS));
       assert (can_req == (busy_count + RESERVED < SLOTS));

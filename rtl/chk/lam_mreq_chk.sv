@@ -148,7 +148,7 @@ module lam_mreq_chk
     end
   end
 
-  assign request_held = FREE_COUNT_W'($countones(write_busy & request_class_q));
+  assign request_held   = FREE_COUNT_W'($countones(write_busy & request_class_q));
   assign writeback_held = FREE_COUNT_W'($countones(write_busy & ~request_class_q));
 
   // LINE CONFLICTS
@@ -432,7 +432,9 @@ module lam_mreq_chk
       w_ring_read_q <= 0;
       b_held_q <= 1'b0;
     end else begin
-      b_held_q <= b_take;
+      // A B whose ID names no waiting slot is dropped, as is a second B for
+      // the slot answered in the cycle before.
+      b_held_q <= b_take && b_slot_waits && !(b_held_q && (b_held_slot_q == b_slot));
       if (b_take) begin
         b_held_slot_q  <= b_slot;
         b_held_error_q <= axi_b.resp[1];
@@ -468,22 +470,16 @@ module lam_mreq_chk
 
   logic aw_behind_older;
   logic [WR_SLOT_W-1:0] w_slot;
-  int model_requests;
-  int model_writebacks;
 
   assign w_slot = w_ring_q[w_ring_read_q];
 
   always_comb begin
-    aw_behind_older  = 1'b0;
-    model_requests   = 0;
-    model_writebacks = 0;
+    aw_behind_older = 1'b0;
     for (int slot = 0; slot < WR_SLOTS; slot++) begin
       if (model_busy_q[slot] && (model_line_q[slot] == aw_line)
           && (model_stamp_q[slot] < model_stamp_q[axi_aw.id])) begin
         aw_behind_older = 1'b1;
       end
-      model_requests += int'(model_busy_q[slot] && !model_writeback_q[slot]);
-      model_writebacks += int'(model_busy_q[slot] && model_writeback_q[slot]);
     end
   end
 
@@ -502,16 +498,10 @@ module lam_mreq_chk
       && axi_w.strb == (model_retry_q[w_slot] ? '1 : model_strb_q[w_slot])
       && axi_w.user == (model_poison_q[w_slot] || model_retry_q[w_slot]));
 
-  // Requests leave the reserved slots to writebacks.
-  requests_leave_reserve_a :
-  assert property (model_requests <= WR_SLOTS - WB_RESERVED_SLOTS);
-
-  writeback_finds_slot_a :
-  assert property (model_writebacks < WB_RESERVED_SLOTS |-> mreq_lcache_wr_can_wb);
-
-  // A B is acted on in the next cycle, by a done or a reissue.
+  // A B taken for a waiting slot is acted on in the next cycle, by a done or
+  // a reissue.
   b_acted_on_a :
-  assert property (b_take |=> mreq_lcache_wr_done_valid || b_reissue);
+  assert property (b_held_q |-> mreq_lcache_wr_done_valid || b_reissue);
 
   // COVERAGE
   read_held_c :
