@@ -1,16 +1,29 @@
-Lock table proof
-================
+Formal proofs
+=============
 
-We prove the lock table (``lam_lock``) with SymbiYosys at four entries, the
-size at which its collisions are easiest to reach: a full set, a free and a
-new allocation of one line in the same cycle, a handoff in the cycle a waiter
-is appended, and grants from both handoff ports at once. The same properties
+We prove five units with SymbiYosys at reduced sizes: the lock table, the
+multi-port FIFO behind its queues, the request buffer's free list, the host
+ports with the slice arbiter, and the write slots of the memory manager. Each
+unit has a harness in ``formal/`` that drives the unit's inputs freely within
+stated assumptions and keeps a shadow of what the unit must do. Each property
+is also written as a concurrent assertion in the unit's bound checker in
+``rtl/chk/``, so every simulation checks it at the full size. The one
+exception is the write slots' time to B, which needs memory that answers in a
+fixed time.
+
+Lock table
+----------
+
+We prove the lock table (``lam_lock``) at four entries, the size at which its
+collisions are easiest to reach: a full set, a free and a new allocation of
+one line in the same cycle, a handoff in the cycle a waiter is appended, and
+grants from both handoff ports at once. The same properties
 are written as concurrent assertions in ``lam_lock_chk``, which is bound into
 every ``lam_lock`` instance, so every top-level test checks them at the full
 size of 128 entries.
 
 Harness
--------
+~~~~~~~
 
 ``formal/lam_lock_formal.sv`` instantiates ``lam_lock`` through its ``SETS``
 and ``WAYS`` parameters, which default to the package's 16 sets of 8 ways.
@@ -47,7 +60,7 @@ on which entry, the kind it came with and how many handoffs of that entry
 remain until it owns.
 
 Properties
-----------
+~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -109,7 +122,7 @@ the shadow state:
 These are properties of the design as well, and are proved with the rest.
 
 Assumptions
------------
+~~~~~~~~~~~
 
 Each assumption is something the slice guarantees:
 
@@ -127,45 +140,20 @@ The last two are also written as ``assume property`` in ``lam_lock_chk``
 (``fresh_waiter_m``, ``final_from_owner_m``, ``write_final_from_owner_m``), so
 the simulator checks them in every top-level test.
 
-Running
--------
+Method
+~~~~~~
 
-``make formal`` runs four SymbiYosys tasks in ``build/formal/`` and fails
-unless every one ends in PASS. The prove tasks use k-induction (smtbmc with
-Bitwuzla). The cover tasks search to 12 cycles (smtbmc with Yices), and pass
-only if every cover statement is reached. Yosys reads the harness through
-read_slang, which takes immediate assertions only, so the harness states each
-property in that form.
-
-.. list-table:: Results of ``make formal``
-   :header-rows: 1
-
-   * - Task
-     - Result
-     - Time
-   * - ``prove_two_sets``
-     - Proved, unbounded (induction, k = 1)
-     - 11 s
-   * - ``prove_one_set``
-     - Proved, unbounded (induction, k = 1)
-     - 11 s
-   * - ``cover_two_sets``
-     - 9 of 9 cases reached, the last at cycle 8
-     - 2 s
-   * - ``cover_one_set``
-     - 9 of 9 cases reached, the last at cycle 8
-     - 2 s
-
-Times are wall clock on 8 cores with Yosys 0.69, SBY 0.68, Bitwuzla 0.8.2 and
-Yices 2.7.0. The cover cases are a stall on a full set, a handoff at D0 in the
-cycle a waiter is appended behind the successor, a release-queue handoff with
-two waiters, grants on both ports, two final slots in one cycle, an
+The prove tasks use k-induction over one step (smtbmc with Bitwuzla), so the
+properties hold at every depth. The cover tasks search to 12 cycles (smtbmc
+with Yices). The cover cases are a stall on a full set, a handoff at D0 in
+the cycle a waiter is appended behind the successor, a release-queue handoff
+with two waiters, grants on both ports, two final slots in one cycle, an
 allocation into the entry freed in that cycle, an allocation of the line that
 entry held, all four requests waiting on one entry, and an entry without an
 owner for the full three cycles.
 
-With all assertions bound, ``make test`` on the default build (seed 1) passed
-all 59 tests.
+With the lock-table assertions bound, ``make test`` on the default build
+(seed 1) passed all 59 tests.
 
 We checked the harness with deliberate test faults, each one line changed in
 a copy of ``lam_lock`` that is not part of the repository. Every fault that
@@ -203,7 +191,7 @@ harmless while the request buffer holds an owner's entry, which the slice
 does, but the harness lets an owner's entry be reused and so rejects it.
 
 What is not proved
-------------------
+~~~~~~~~~~~~~~~~~~
 
 * Sizes. The proof covers four entries, four request-buffer entries and eight
   lines. At 128 entries and 256 request-buffer entries only the simulation
@@ -222,3 +210,455 @@ What is not proved
 * The request buffer. Its links are a model in the harness, not ``lam_rbuf``.
 * The assumptions themselves. They are not proved of ``lam_intake`` and the
   issue stage, only checked in simulation.
+
+Multi-port FIFO
+---------------
+
+``lam_lock_mfifo`` holds the lock table's release queue (two push ports), the
+ready FIFO and the miss queue (four push ports each) and, with
+``INIT_INDEX``, the request buffer's free list. Its head is a register in
+front of ``DEPTH`` storage places, so it holds up to ``DEPTH + 1`` entries.
+
+``formal/lam_lock_mfifo_formal.sv`` drives every push port and the pop
+freely and compares the FIFO with a queue model of the same size. A pop takes
+the model's front, and then the pushes of the cycle are appended in port
+order. The harness assumes what every user of the FIFO guarantees: a pop only
+while the head is valid, and never more pushes than there is room for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Depth
+     - Width
+     - Push ports
+     - Reset contents
+   * - ``two_ports``
+     - 8 (9 entries)
+     - 3 bits
+     - 2
+     - Empty
+   * - ``four_ports``
+     - 8 (9 entries)
+     - 3 bits
+     - 4
+     - Empty
+   * - ``free_list``
+     - 8 (9 entries)
+     - 3 bits
+     - 2
+     - The indices 0 to 7
+
+The proved property is that the count and, while it is valid, the head equal
+the model's, so no entry is lost, duplicated or reordered. For the induction
+step the harness also asserts that the storage behind the head holds the rest
+of the model in order and that the write pointer is the read pointer plus the
+stored count.
+
+In simulation ``lam_lock_mfifo_chk`` keeps the same model in a ring of
+``2 * DEPTH`` places and checks ``model_head_a`` and ``model_count_a`` in
+every instance. A copy of the checker with a broken model failed ``smoke`` on
+``model_head_a``, which shows the assertion is evaluated.
+
+The proof covers a depth of 8 and a width of 3 bits. The queues in the design
+are 128 or 256 deep and wider, which only the simulation model checks. The
+FIFO moves its data without looking at it, so 3 bits are enough to tell the
+nine entries apart.
+
+Request buffer
+--------------
+
+``formal/lam_rbuf_formal.sv`` instantiates ``lam_rbuf`` with 8 entries
+through its ``ENTRIES`` parameter, which defaults to the 256 of the package.
+The request RAM, hosts, links and drain tracking get constant inputs. The
+harness keeps, per entry, whether it is allocated, whether its response has
+been delivered and whether a poison-rewrite hold is placed on it. An entry is
+returned by whichever comes last of its response and the release of its hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Property
+     - Statement
+     - Simulation assertions
+   * - No entry duplicated
+     - The entry offered to intake is not allocated. A push onto the free
+       list returns an allocated entry that is due, and two pushes in one
+       cycle name different entries.
+     - ``offer_unallocated_a``, ``alloc_when_free_a``,
+       ``no_double_free_a``, ``no_double_free_second_a``,
+       ``two_frees_apart_a``
+   * - No entry lost
+     - Every entry that is due is pushed in that cycle, the free count plus
+       the allocated count is always 8, and an entry is offered whenever one
+       is free.
+     - ``no_entry_stranded_a``, ``no_loss_a``, ``offer_while_free_a``
+
+For the induction step the harness asserts that the unit's hold and
+delivered bits match the shadow and that the free list holds every
+unallocated entry exactly once.
+
+The harness assumes of the slice that intake takes an entry only while one is
+offered, that a response is delivered once per allocation, that a hold is
+placed on an allocated entry before its response and not in the cycle of its
+response, and that a release comes only for a held entry, after its hold. The
+checker states the first as ``alloc_when_free_a`` and the release rule as
+``release_held_a``, and assumes the response rules as ``one_response_m`` and
+``hold_before_response_m``, so the simulator checks all of them.
+
+Not proved here: the 256-entry size, the request RAM, the host table, the
+waiter links and the drain tracking. The assumptions are not proved of the
+intake, the issue stage and the response unit.
+
+Host ports and slice arbiter
+----------------------------
+
+``formal/lam_hport_formal.sv`` instantiates two ``lam_hport`` and one
+``lam_sarb``. The port takes its cap and reserve, and the arbiter its host
+count, request-buffer size and reserve, as parameters whose defaults are the
+package's 96, 8, eight hosts and 256 entries. The harness models each slice
+as a store of the requests granted to it and not yet answered. A slice
+answers only a request it holds, only while it has a response credit for the
+host, and one host per cycle. The hosts' requests, the responses' contents,
+the extent, cache-set and lock-set holds, the slices' ready and the hosts' response ready are
+free.
+
+Two shapes are proved. As in the design, a host's cap is larger than its
+reserve and the caps of both hosts together exceed the request buffer. Unlike
+the design, one host at its cap holds the whole shared pool, so that an empty
+pool is reached with two hosts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Cap
+     - Reserve
+     - Entries per slice
+     - Shared pool
+     - Tags
+     - FLUSH
+     - Slice answers
+   * - ``tags``
+     - 3
+     - 1
+     - 4
+     - 2
+     - 0 to 3
+     - Not sent
+     - By tag, a request it holds
+   * - ``flush``
+     - 4
+     - 2
+     - 6
+     - 2
+     - 0 to 7
+     - Sent
+     - Any tag, while it holds a request
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Property
+     - Statement
+     - Simulation assertions
+   * - Cap
+     - A host never holds more than its cap of a slice's entries, counted
+       from grant to response, and the port's use count equals that number.
+     - ``use_at_most_cap_a``, ``grant_below_cap_a``, ``slice_use_a``
+   * - Reserve
+     - The entries held in a slice never exceed its request buffer. The free
+       shared entries plus every host's use above its reserve equal the pool.
+       For a host below its reserve, the rest of its reserve is still free,
+       and the port never asks the arbiter for a shared entry, so an empty
+       pool does not hold it.
+     - ``reserve_own_a``, and ``pool_conserved_a`` in ``lam_top_chk``
+   * - Tags (``tags`` only)
+     - A request leaves the ingress register only with a tag that has no
+       outstanding request of the host, counted until the host takes the
+       response. A slice never holds two requests of a host with one tag, and
+       the host receives responses only for outstanding tags.
+     - ``tag_not_reused_a``, ``deliver_outstanding_a``, ``grant_tag_free_a``
+
+For the induction step the harness asserts that the response credits, the
+response buffers and the credit in flight add up to two per host and slice,
+that the two queues of a slice hold the same number of requests, and, in
+``tags``, that each outstanding tag is held in exactly one place: a queue, a
+slice, a response buffer or the output register.
+
+The checker assumes the tag rule of the slices as ``answer_held_tag_m``. The
+credit rule is checked in ``lam_top_chk``.
+
+Not proved here:
+
+* The FLUSH tag rule. A FLUSH holds one tag for its two halves, and the
+  ``tags`` shape sends none, so ``tag_count_a`` in simulation is the only
+  check of it. The ``flush`` shape proves the cap and the reserve with FLUSH
+  traffic.
+* That a response carries the tag of the request it answers. The slice model
+  answers by tag, which is what ``answer_held_tag_m`` checks in simulation.
+* Progress of the arbiter, and the extent, cache-set and lock-set holds,
+  which are left free.
+* The request buffer's own occupancy. The proof counts entries from grant to
+  response, as the specification does. The request buffer takes an entry at
+  Intake 1 and can keep it after the response for a poison rewrite, so it can
+  hold more entries than the host ports count. Intake then waits for a free
+  entry, which holds every host of the slice, also one below its reserve.
+
+Write slots of the memory manager
+---------------------------------
+
+``formal/lam_mreq_wr_formal.sv`` instantiates ``lam_mreq_wr`` with four
+slots, two of them reserved for writebacks, through its ``SLOTS`` and
+``RESERVED`` parameters, which default to the package's 34 and 2. Slot
+numbers are zero-extended into the AXI ID. Reservations name one of two lines
+of slice 0, so that slots of one line meet often.
+
+The harness keeps a model of each slot: busy from its reservation until the
+cycle after its final B, whether it is a writeback, its line, which busy slots
+were reserved before it, its data, and where its write is (pick register, AW
+register, waiting for W, waiting for B, B register). The AWs that owe their W
+are kept in order. A writeback whose first B is an error keeps its slot and
+goes out once more with full strobes and poison.
+
+The harness assumes of the cache that a write holding its line's lock (a
+request write, which includes a poison rewrite) is reserved only while
+``can_req`` is high and any other write (a writeback) only while ``can_wb`` is
+high, that a write that is not a writeback holds its lock, and that the data
+of a busy slot comes once, after its reservation. It assumes of the read side
+that a slot is released only while it waits for reads, with at most two reads
+counted against a new write. Memory answers each W with one B, in any order
+across IDs and at any time, and AWREADY and WREADY are free. Memory sends no B
+for an ID that does not wait, so the dropping of such a B is checked only in
+simulation (``b_stray_dropped_a``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Property
+     - Statement
+     - Simulation assertions
+   * - AW in reservation order
+     - An AW goes out only for a busy slot with its data, for its own line,
+       and only while no slot of the same line reserved before it is busy.
+     - ``aw_reservation_order_a``, ``aw_no_write_in_flight_a``
+   * - W data of its AW
+     - Every W beat follows its AW, in AW order, and carries the data,
+       strobes and poison written for that slot. The beat of a reissue has
+       full strobes and poison.
+     - ``w_data_of_aw_a``, ``w_after_aw_a``
+   * - Reserved slots
+     - Request writes never hold more than two of the four slots, so a
+       writeback finds a slot while fewer than two writebacks are busy, that
+       is, while one of the two reserved slots is free.
+       ``can_wb`` and ``can_req`` follow the busy count, and the offered slot
+       is free.
+     - ``wr_request_share_a``, ``wr_writeback_not_refused_a``,
+       ``wr_can_wb_a``, ``wr_can_req_a``, ``wr_slot_offered_free_a``
+   * - No slot lost or duplicated
+     - A reservation takes a free slot, the unit's busy slots are the model's,
+       a slot is freed once, by the B of its last attempt, and the done record
+       carries its writeback flag and outcome.
+     - ``write_slots_match_a``
+   * - B within a bound
+     - With memory answering, a slot with its data and no busy slot of its
+       line reserved before it takes its B within 9 cycles, and again after
+       a reissue. A B taken for a waiting slot is acted on in the next
+       cycle.
+     - ``b_acted_on_a``
+
+The harness has two more tasks. ``bound`` is a bounded check of the last row
+to 28 cycles from reset, with memory always ready, each B two cycles after
+its W, the data in the cycle after the reservation, and no reads. Only the
+completion bound is asserted there, since ``prove`` covers the rest at every
+depth. ``cover`` reaches, within 16 cycles, all four slots busy, both
+reserved slots held by writebacks, the AW and the W of a reissue, an AW while
+an earlier W is owed, a done with an error, and a reservation behind a busy
+slot of the same line. The cover and bounded tasks keep only the low byte of
+the data, strobes and context free, which the unit only passes through. A
+bound of 7 cycles fails at cycle 18, and a bound of 8 was not decided within 8
+minutes, so the task checks 9.
+
+For the induction step the harness asserts, for every busy slot, the unit's
+line, writeback flag, data, retry and issued bits against the model, the
+predecessor and tail bits of the line's chain, that the reservation order is
+a strict order, that each write is in one place at a time, and the contents
+of the pick, AW and B registers and of the W queue.
+
+The unit's layout check now requires only that the slot number fits the AXI
+ID, so that four slots can be built. The default build still has equal
+widths.
+
+Not proved here:
+
+* The read side. Reads hold a write only through the free read count and
+  releases, and the order of AR against AW is checked only in simulation
+  (``ar_no_write_in_flight_a``, ``aw_no_read_in_flight_a``).
+* Completion beyond 28 cycles from reset, with reads waiting, or with memory
+  that stalls. In simulation ``b_acted_on_a`` checks only the last step, from
+  a B to its done or reissue, because the test memory has no fixed answer
+  time.
+* The error records, the events and containment.
+* 34 slots. With 34 slots the ID width equals the slot width, and the
+  simulation assertions are the only check at that size.
+
+Running
+-------
+
+``make formal`` runs every task in ``FORMAL_TASKS`` in ``build/formal/`` and
+fails unless each one ends in PASS. A prove task passes only when the
+induction succeeds, a bounded task only when no assertion fails up to its
+full depth, and a cover task only when every cover statement is reached. An
+undecided or timed-out task fails. Yosys reads each harness through
+read_slang, which takes immediate assertions only, so the harnesses state
+their properties in that form. The host-port prove tasks use Yices, which
+took about half the time of Bitwuzla on the ``tags`` induction step.
+
+.. list-table:: Results of ``make formal``
+   :header-rows: 1
+
+   * - Task
+     - Size
+     - Method and result
+     - Wall time
+     - Process time
+   * - ``lam_lock`` ``prove_two_sets``
+     - Lock table, 2 sets x 2 ways
+     - Induction, k = 1
+     - 128 s
+     - 25 s
+   * - ``lam_lock`` ``prove_one_set``
+     - Lock table, 1 set x 4 ways
+     - Induction, k = 1
+     - 119 s
+     - 24 s
+   * - ``lam_lock`` ``cover_two_sets``
+     - Lock table, 2 sets x 2 ways
+     - Cover, 9 of 9 within 12 cycles
+     - 16 s
+     - 4 s
+   * - ``lam_lock`` ``cover_one_set``
+     - Lock table, 1 set x 4 ways
+     - Cover, 9 of 9 within 12 cycles
+     - 17 s
+     - 4 s
+   * - ``lam_lock_mfifo`` ``prove_two_ports``
+     - FIFO, depth 8, 2 ports
+     - Induction, k = 1
+     - 5 s
+     - 1 s
+   * - ``lam_lock_mfifo`` ``prove_four_ports``
+     - FIFO, depth 8, 4 ports
+     - Induction, k = 1
+     - 11 s
+     - 2 s
+   * - ``lam_lock_mfifo`` ``prove_free_list``
+     - FIFO, depth 8, 2 ports, free list
+     - Induction, k = 1
+     - 6 s
+     - 1 s
+   * - ``lam_lock_mfifo`` ``cover_two_ports``
+     - FIFO, depth 8, 2 ports
+     - Cover, 5 of 5 within 12 cycles
+     - 3 s
+     - 0 s
+   * - ``lam_lock_mfifo`` ``cover_four_ports``
+     - FIFO, depth 8, 4 ports
+     - Cover, 5 of 5 within 12 cycles
+     - 3 s
+     - 0 s
+   * - ``lam_lock_mfifo`` ``cover_free_list``
+     - FIFO, depth 8, 2 ports, free list
+     - Cover, 5 of 5 within 12 cycles
+     - 4 s
+     - 1 s
+   * - ``lam_rbuf`` ``prove``
+     - Request buffer, 8 entries
+     - Induction, k = 1
+     - 161 s
+     - 39 s
+   * - ``lam_rbuf`` ``cover``
+     - Request buffer, 8 entries
+     - Cover, 6 of 6 within 20 cycles
+     - 6 s
+     - 2 s
+   * - ``lam_hport`` ``prove_tags``
+     - 2 host ports, cap 3, reserve 1, 4 entries
+     - Induction, k = 1
+     - 278 s
+     - 74 s
+   * - ``lam_hport`` ``prove_flush``
+     - 2 host ports, cap 4, reserve 2, 6 entries
+     - Induction, k = 1
+     - 36 s
+     - 11 s
+   * - ``lam_hport`` ``cover_tags``
+     - 2 host ports, cap 3, reserve 1, 4 entries
+     - Cover, 6 of 6 within 16 cycles
+     - 198 s
+     - 73 s
+   * - ``lam_hport`` ``cover_flush``
+     - 2 host ports, cap 4, reserve 2, 6 entries
+     - Cover, 7 of 7 within 16 cycles
+     - 49 s
+     - 36 s
+   * - ``lam_mreq_wr`` ``prove``
+     - Write slots, 4 slots, 2 reserved
+     - Induction, k = 1
+     - 83 s
+     - 65 s
+   * - ``lam_mreq_wr`` ``bound``
+     - Write slots, 4 slots, 2 reserved
+     - Bounded, depth 28
+     - 95 s
+     - 95 s
+   * - ``lam_mreq_wr`` ``cover``
+     - Write slots, 4 slots, 2 reserved
+     - Cover, 7 of 7 within 16 cycles
+     - 9 s
+     - 9 s
+
+The times are from one run of ``make formal`` on the shared 8-core machine
+while other jobs kept its load between 15 and 45, so the wall times are
+several times what an idle machine gives. The whole run took 21 minutes of
+wall time and 7.9 minutes of processor time, one task at a time. Tools were
+Yosys 0.69, SBY 0.68, Bitwuzla 0.8.2 and Yices 2.7.0.
+
+With the new assertions bound, ``make test`` on the default build (seed 1)
+passed 63 of 64 runs. ``lock_set_full`` failed, and it fails in the same way
+on main without these changes.
+
+We checked the new harnesses with deliberate test faults, each one line
+changed in a copy of the unit that is not part of the repository. Each fault
+fails its prove task in the induction step. We did not search for a trace
+from reset.
+
+.. list-table:: Deliberate test faults
+   :header-rows: 1
+   :widths: 25 50 25
+
+   * - Unit
+     - Fault
+     - Task
+   * - ``lam_lock_mfifo``
+     - Stored pushes ignore the entry taken into the head
+     - ``prove_two_ports`` fails
+   * - ``lam_lock_mfifo``
+     - The head is refilled from port 0 only
+     - ``prove_four_ports`` fails
+   * - ``lam_rbuf``
+     - A response in the cycle of its release is not pushed
+     - ``prove`` fails
+   * - ``lam_hport``
+     - A response at the reserve in the cycle of a grant returns no shared
+       entry
+     - ``prove_flush`` fails
+   * - ``lam_hport``
+     - The busy-tag check at the ingress register is removed
+     - ``prove_tags`` fails
+   * - ``lam_mreq_wr``
+     - A slot may issue while an older slot of its line is busy
+     - ``prove`` fails
