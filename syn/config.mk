@@ -5,8 +5,7 @@ export PLATFORM = asap7
 export SDC_FILE = $(dir $(DESIGN_CONFIG))lam.sdc
 
 # MACROS
-LAM_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
-  fakeram7_2048x39 fakeram7_256x32
+LAM_MACROS = fakeregfile_64x64 fakeregfile_32x46 fakeram7_2048x39 fakeram7_256x32
 export ADDITIONAL_LEFS = $(foreach macro,$(LAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(LAM_MACROS),$(LIB_DIR)/$(macro).lib)
 
@@ -25,10 +24,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# The macros and their halos take about 30% of the core, and the standard
-# cells about 45% of the rest after hold repair.
-export DIE_AREA = 0 0 440 440
-export CORE_AREA = 2.16 2.16 437.84 437.84
+# The macros and their halos take about 23% of the core, and the standard
+# cells about a third of the rest before repair.
+export DIE_AREA = 0 0 480 480
+export CORE_AREA = 2.16 2.16 477.84 477.84
 export PLACE_DENSITY = 0.50
 
 # SIGN-OFF REPORT

@@ -42,7 +42,10 @@ module lam_ram_1r1w #(
   end else begin : gen_macros
 
     // TILE GEOMETRY
-    localparam int unsigned MACRO_WORDS = (WORDS >= 128) ? 128 : (WORDS > 32) ? 64 : 32;
+    // Deeper arrays are tiled with 64-word macros. The 128-word macro's M4
+    // power shapes start 24 nm from its signal pins, which the router cannot
+    // reach without spacing violations.
+    localparam int unsigned MACRO_WORDS = (WORDS > 32) ? 64 : 32;
     localparam int unsigned MACRO_BITS = (MACRO_WORDS == 32) ? 46 : 64;
     localparam int unsigned MACRO_ADDRESS_WIDTH = $clog2(MACRO_WORDS);
     localparam int unsigned BANKS = (WORDS + MACRO_WORDS - 1) / MACRO_WORDS;
@@ -54,9 +57,8 @@ module lam_ram_1r1w #(
     logic [MACRO_ADDRESS_WIDTH-1:0] macro_write_address;
     logic [BANK_WIDTH-1:0] read_bank;
     logic [BANK_WIDTH-1:0] write_bank;
-    logic [BANK_WIDTH-1:0] read_bank_q;
     logic [PADDED_BITS-1:0] write_data_padded;
-    logic [PADDED_BITS-1:0] bank_read_data[BANKS];
+    logic [PADDED_BITS-1:0] bank_read_data[2**BANK_WIDTH];
 
     // ADDRESS SPLIT
     if (BANKS > 1) begin : gen_banked
@@ -96,19 +98,7 @@ module lam_ram_1r1w #(
         assign tile_write_data = write_data_padded[column*MACRO_BITS+:MACRO_BITS];
         assign bank_read_data[bank][column*MACRO_BITS+:MACRO_BITS] = tile_read_data;
 
-        if (MACRO_WORDS == 128) begin : gen_128x64
-          fakeregfile_128x64 macro (
-              .rclk     (clk),
-              .ren_in   (bank_read_enable),
-              .raddr_in (macro_read_address),
-              .rdata_out(tile_read_data),
-              .wclk     (clk),
-              .wen_in   (bank_write_enable),
-              .waddr_in (macro_write_address),
-              .wdata_in (tile_write_data),
-              .wmask_in ('1)
-          );
-        end else if (MACRO_WORDS == 64) begin : gen_64x64
+        if (MACRO_WORDS == 64) begin : gen_64x64
           fakeregfile_64x64 macro (
               .rclk     (clk),
               .ren_in   (bank_read_enable),
@@ -136,14 +126,26 @@ module lam_ram_1r1w #(
       end
     end
 
-    // BANK SELECT
-    always_ff @(posedge clk) begin
-      if (read_enable) begin
-        read_bank_q <= read_bank;
-      end
+    // Bank numbers past the last bank read zero, so that the select below
+    // has no undefined value when the bank count is no power of two.
+    for (genvar spare = BANKS; spare < 2 ** BANK_WIDTH; spare++) begin : gen_spare_bank
+      assign bank_read_data[spare] = '0;
     end
 
-    assign read_data = bank_read_data[read_bank_q][BITS-1:0];
+    // BANK SELECT
+    if (BANKS > 1) begin : gen_bank_select
+      logic [BANK_WIDTH-1:0] read_bank_q;
+
+      always_ff @(posedge clk) begin
+        if (read_enable) begin
+          read_bank_q <= read_bank;
+        end
+      end
+
+      assign read_data = bank_read_data[read_bank_q][BITS-1:0];
+    end else begin : gen_one_bank
+      assign read_data = bank_read_data[0][BITS-1:0];
+    end
 
   end
 

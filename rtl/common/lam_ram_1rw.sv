@@ -52,9 +52,8 @@ module lam_ram_1rw #(
 
     logic [MACRO_ADDRESS_WIDTH-1:0] macro_address;
     logic [BANK_WIDTH-1:0] bank;
-    logic [BANK_WIDTH-1:0] read_bank_q;
     logic [PADDED_BITS-1:0] write_data_padded;
-    logic [PADDED_BITS-1:0] bank_read_data[BANKS];
+    logic [PADDED_BITS-1:0] bank_read_data[2**BANK_WIDTH];
 
     // ADDRESS SPLIT
     if (BANKS > 1) begin : gen_banked
@@ -109,14 +108,26 @@ module lam_ram_1rw #(
       end
     end
 
-    // BANK SELECT
-    always_ff @(posedge clk) begin
-      if (enable && !write_enable) begin
-        read_bank_q <= bank;
-      end
+    // Bank numbers past the last bank read zero, so that the select below
+    // has no undefined value when the bank count is no power of two.
+    for (genvar spare = BANKS; spare < 2 ** BANK_WIDTH; spare++) begin : gen_spare_bank
+      assign bank_read_data[spare] = '0;
     end
 
-    assign read_data = bank_read_data[read_bank_q][BITS-1:0];
+    // BANK SELECT
+    if (BANKS > 1) begin : gen_bank_select
+      logic [BANK_WIDTH-1:0] read_bank_q;
+
+      always_ff @(posedge clk) begin
+        if (enable && !write_enable) begin
+          read_bank_q <= bank;
+        end
+      end
+
+      assign read_data = bank_read_data[read_bank_q][BITS-1:0];
+    end else begin : gen_one_bank
+      assign read_data = bank_read_data[0][BITS-1:0];
+    end
 
   end
 
