@@ -167,7 +167,7 @@ module lam_alu
   always_comb begin
     source_value = old_line;
     write_mask   = ctl.mask;
-    unique case (source)
+    case (source)
       SRC_DATA: source_value = data;
       SRC_SUM: source_value = sum;
       SRC_MINMAX: source_value = minmax_result;

@@ -132,12 +132,15 @@ module lam_intake
   function automatic lam_kind_t kind_of(lam_op_e op, lam_etype_e etype, logic poison,
                                         logic [MASK_W-1:0] mask);
     lam_kind_t kind;
-    unique case (1'b1)
-      op == OP_READ: kind.cls = CL_READ;
-      op == OP_WRITE: kind.cls = CL_WRITE;
-      is_posted(op): kind.cls = CL_POSTED;
-      default: kind.cls = CL_FETCH;
-    endcase
+    if (op == OP_READ) begin
+      kind.cls = CL_READ;
+    end else if (op == OP_WRITE) begin
+      kind.cls = CL_WRITE;
+    end else if (is_posted(op)) begin
+      kind.cls = CL_POSTED;
+    end else begin
+      kind.cls = CL_FETCH;
+    end
     kind.four_stage = op inside {OP_FETCH_FADD, OP_FADD_P};
     kind.acc = ACC_NONE;
     if (LAM_COMBINE && (op == OP_FADD_P)) begin
