@@ -66,6 +66,8 @@ pnr-synth:
 	  $(addprefix --lib ,$(SYNTH_LIBS)) --findings $(PNR_EQUIV_DIR)/in/reference.findings \
 	  -o $(PNR_EQUIV_DIR)/in/reference.v $(PNR_SOURCES) >$(PNR_SYNTH_DIR)/reference.log 2>&1 \
 	  || { tail -n 5 $(PNR_SYNTH_DIR)/reference.log >&2; echo "pnr: reference for the equivalence check failed" >&2; exit 1; }
+	@grep -E '^(x|z|undriven|full_case|parallel_case) ' $(PNR_EQUIV_DIR)/in/reference.findings \
+	  | sed 's/^/pnr: reference leaves open: /' || true
 
 # PLACE AND ROUTE
 # The stock flow runs on the layout tool, and takes the netlist as it is.
@@ -101,9 +103,8 @@ pnr-signoff:
 # EQUIVALENCE
 # The checker refuses inputs in its working folder and paths through links,
 # so it runs in the real folder with its inputs one folder below. The routed
-# netlist has no filler or tap cells. The RTL leaves some values open (reads
-# past the end of arrays that are no power of two deep, one full_case and one
-# parallel_case), so golden_x: dont_care lets the netlist take any value there.
+# netlist has no filler or tap cells. Every x of the reference must be matched
+# whatever value it takes (golden_x: free), so the RTL may leave no value open.
 pnr-equiv:
 	@test -s $(PNR_RESULTS)/6_final.v || { echo "pnr: no routed netlist" >&2; exit 1; }
 	@cp $(PNR_RESULTS)/6_final.v $(PNR_EQUIV_DIR)/in/routed.v
@@ -115,7 +116,7 @@ pnr-equiv:
 	  echo "verilog_design2_top: '$(PNR_TOP)'"; \
 	  echo "liberty_files: [$(PNR_EQUIV_LIBS)]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: dont_care"; \
+	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
 	  echo "hints: ['in/stages']"; \

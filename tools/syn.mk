@@ -33,7 +33,7 @@ SYNTH_CELL_LIBS := $(addprefix $(LIB_DIR)/asap7sc7p5t_, \
   OA_RVT_SS_nldm_211120.lib.gz \
   SEQ_RVT_SS_nldm_220123.lib \
   SIMPLE_RVT_SS_nldm_211120.lib.gz)
-SYNTH_MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+SYNTH_MACROS := fakeregfile_64x64 fakeregfile_32x46 \
   fakeram7_2048x39 fakeram7_256x32
 SYNTH_LIBS := $(SYNTH_CELL_LIBS) $(SYNTH_MACROS:%=$(LIB_DIR)/%.lib)
 SYNTH_LEFS := $(LEF_DIR)/asap7_tech_1x_201209.lef \
