@@ -18,3 +18,7 @@ sim-check:
 
 # Random two-state start of one module's flops: $(1) seed, $(2) module.
 SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
+
+# Gate-level runs check function only, so the cell models' timing is off.
+GATE_THREADS ?= 2
+SIM_GATE_RUN = $(SIM) sim --threads $(GATE_THREADS) --build-threads $(GATE_THREADS) -nospecify
