@@ -11,7 +11,7 @@ else
 TEST_BUILDS := $(BUILD)
 endif
 
-.PHONY: help lint elab test model formal mutants synth pnr clean
+.PHONY: help lint elab test model formal mutants synth pnr gate clean
 
 help:
 	@echo "make lint                  Verilator and slang on every build in rtl/build"
@@ -20,6 +20,7 @@ help:
 	@echo "make model                 model checks of the protocol"
 	@echo "make synth                 synthesis and timing of $(TOP) at 333 MHz"
 	@echo "make pnr                   layout of one slice with a 64-line cache"
+	@echo "make gate                  one test and the reset check on the netlist of make synth"
 	@echo "make clean                 remove $(BUILD_DIR)/"
 
 # TOOL SETTINGS
@@ -80,6 +81,9 @@ mutants: sim-check
 
 # LAYOUT
 include tools/pnr.mk
+
+# GATE LEVEL
+include dv/gate/gate.mk
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -56,6 +56,10 @@ class lam_ecc_test extends lam_error_test;
       int unsigned entry = set * CACHE_WAYS + way;
       lam_lcache_pkg::lam_cstate_e state;
       line_t entry_tag;
+`ifdef LAM_GATE_LEVEL
+      // A netlist has no tag array to reach into.
+      $fatal(1, "the ECC tests run on the RTL only");
+`else
       if (slice_of(line) == 0) begin
         state = $root.tb.dut.gen_slice[0].slice_unit.u_tag.state_q[entry];
         entry_tag = line_t'($root.tb.dut.gen_slice[0].slice_unit.u_tag.tag_q[entry]);
@@ -63,12 +67,16 @@ class lam_ecc_test extends lam_error_test;
         state = $root.tb.dut.gen_slice[1].slice_unit.u_tag.state_q[entry];
         entry_tag = line_t'($root.tb.dut.gen_slice[1].slice_unit.u_tag.tag_q[entry]);
       end
+`endif
       if (state != lam_lcache_pkg::CS_INVALID && entry_tag == tag) return entry;
     end
     return -1;
   endfunction
 
   function void flip_bit(int unsigned slice, int unsigned entry, int unsigned position);
+`ifdef LAM_GATE_LEVEL
+    $fatal(1, "the ECC tests run on the RTL only");
+`else
     if (slice == 0) begin
       $root.tb.dut.gen_slice[0].slice_unit.u_pipe.data_ram.gen_flops.memory_q[entry][position] =
           !$root.tb.dut.gen_slice[0].slice_unit.u_pipe.data_ram.gen_flops.memory_q[entry][position];
@@ -76,6 +84,7 @@ class lam_ecc_test extends lam_error_test;
       $root.tb.dut.gen_slice[1].slice_unit.u_pipe.data_ram.gen_flops.memory_q[entry][position] =
           !$root.tb.dut.gen_slice[1].slice_unit.u_pipe.data_ram.gen_flops.memory_q[entry][position];
     end
+`endif
   endfunction
 
   // Bit of the RAM word that holds bit index of code word, where a code
