@@ -1,8 +1,6 @@
 # GATE-LEVEL TEST
-# The engine netlist of make synth runs one test of the testbench, with the
-# platform's cell models and our macro models. Every flop and RAM word starts
-# unknown, and the reset check reports whether the control outputs are known
-# at every edge after the first reset.
+# The run is four-state, so every flop and RAM word of the netlist starts
+# unknown, and the reset check sees the engine leave its first reset from there.
 GATE_TEST ?= smoke
 GATE_SEED ?= 11
 GATE_TIMEOUT ?= 5400
