@@ -761,7 +761,11 @@ RAMs
 The RAMs sit behind lam_ram_1r1w or lam_ram_1rw. The wrappers hold the
 behavioural model for simulation and, with LAM_ASAP7_MACROS defined, tile the
 ASAP7 platform macros. An array of 4,096 bits or fewer stays in flops. The
-fakeregfile macros are 1R1W with the write mask tied to all ones.
+fakeregfile macros are 1R1W with the write mask tied to all ones. Arrays
+deeper than 64 words are banked in fakeregfile_64x64 rather than
+fakeregfile_128x64, because the router cannot reach the larger macro's pins
+without spacing violations (its M4 power shapes start 24 nm from them). The
+macro counts below are those of the synthesized netlists.
 
 .. list-table::
    :header-rows: 1
@@ -771,19 +775,20 @@ fakeregfile macros are 1R1W with the write mask tied to all ones.
      - Words x bits
      - Ports
      - ASAP7 macros
-   * - Cache data, 16 lanes of 64 bits and 8 check bits
-     - 256 x 1152
+   * - Cache data, 16 lanes of 64 bits and the 32-bit touched mask, each
+       with 8 check bits
+     - 256 x 1192
      - 1R1W
-     - 2 banks of 18 fakeregfile_128x64 (36). The 64-line build has
-       64 x 1152 in 18 fakeregfile_64x64
-   * - Request payload (data and mask)
-     - 256 x 576
+     - 4 banks of 19 fakeregfile_64x64 (76). The 64-line build has one
+       bank of 19
+   * - Request payload (data, mask and request fields)
+     - 256 x 653
      - 1R1W
-     - 2 banks of 9 fakeregfile_128x64 (18)
+     - 4 banks of 11 fakeregfile_64x64 (44)
    * - Response payload
      - 256 x 512
      - 1R1W
-     - 2 banks of 8 fakeregfile_128x64 (16)
+     - 4 banks of 8 fakeregfile_64x64 (32)
    * - Write data buffer (data, strobes, poison)
      - 34 x 577
      - 1R1W
