@@ -81,6 +81,7 @@ module lam_mreq_chk
   logic [SLOT_LINE_W-1:0] ar_line;
   logic [SLOT_LINE_W-1:0] aw_line;
   logic [FREE_COUNT_W-1:0] write_free;
+  logic b_slot_waits;
 
   assign ar_take = axi_arvalid && axi_arready;
   assign aw_take = axi_awvalid && axi_awready;
@@ -92,6 +93,7 @@ module lam_mreq_chk
   assign ar_line = axi_ar.addr[POOL_ADDR_W-1:LINE_OFFSET_W+1];
   assign aw_line = axi_aw.addr[POOL_ADDR_W-1:LINE_OFFSET_W+1];
   assign write_free = FREE_COUNT_W'(WR_SLOTS - $countones(write_busy));
+  assign b_slot_waits = (int'(b_slot) < WR_SLOTS) && write_busy[b_slot] && write_issued[b_slot];
 
   // TRANSACTIONS SEEN ON THE PORT
   // Outstanding reads and writes by ID, with their lines, and the number of
@@ -132,6 +134,22 @@ module lam_mreq_chk
   always_ff @(posedge clk) begin
     alloc_slot_q <= {alloc_slot_q[WRITE_DATA_DELAY-2:0], mreq_lcache_wr_slot};
   end
+
+  // SLOT CLASSES
+  // A write that holds its line's lock is a request write, whatever its
+  // error handling.
+  logic [WR_SLOTS-1:0] request_class_q;
+  logic [FREE_COUNT_W-1:0] request_held;
+  logic [FREE_COUNT_W-1:0] writeback_held;
+
+  always_ff @(posedge clk) begin
+    if (lcache_mreq_wr_alloc_valid) begin
+      request_class_q[mreq_lcache_wr_slot] <= lcache_mreq_wr_alloc.locked;
+    end
+  end
+
+  assign request_held = FREE_COUNT_W'($countones(write_busy & request_class_q));
+  assign writeback_held = FREE_COUNT_W'($countones(write_busy & ~request_class_q));
 
   // LINE CONFLICTS
   logic ar_meets_write;
@@ -261,7 +279,16 @@ module lam_mreq_chk
   assert property (lcache_mreq_rd_valid |-> lcache_mreq_rd_req.line[0] == SLICE_ID[0]);
 
   return_follows_r_a :
-  assert property (r_take |=> mreq_lcache_ret_valid);
+  assert property (r_take && read_busy[r_slot] && read_issued[r_slot] |=> mreq_lcache_ret_valid);
+
+  // An R or B whose ID names no slot that waits for it is dropped.
+  r_stray_dropped_a :
+  assert property (r_take && !(read_busy[r_slot] && read_issued[r_slot]) |=>
+      !mreq_lcache_ret_valid);
+
+  b_stray_dropped_a :
+  assert property (b_take && !b_slot_waits |=>
+      !mreq_lcache_wr_done_valid && !mreq_csr_wr_err_valid);
 
   return_only_after_r_a :
   assert property (mreq_lcache_ret_valid |-> $past(r_take));
@@ -278,7 +305,19 @@ module lam_mreq_chk
 
   wr_alloc_allowed_a :
   assert property (lcache_mreq_wr_alloc_valid |->
-      (lcache_mreq_wr_alloc.writeback ? mreq_lcache_wr_can_wb : mreq_lcache_wr_can_req));
+      (lcache_mreq_wr_alloc.locked ? mreq_lcache_wr_can_req : mreq_lcache_wr_can_wb));
+
+  wr_request_locked_a :
+  assert property (lcache_mreq_wr_alloc_valid && !lcache_mreq_wr_alloc.writeback |->
+      lcache_mreq_wr_alloc.locked);
+
+  wr_request_share_a :
+  assert property (int'(request_held) <= WR_SLOTS - WB_RESERVED_SLOTS);
+
+  // Request writes hold at most their share, so fewer than WB_RESERVED_SLOTS
+  // busy writebacks means a reserved slot is free.
+  wr_writeback_not_refused_a :
+  assert property (int'(writeback_held) < WB_RESERVED_SLOTS |-> mreq_lcache_wr_can_wb);
 
   wr_line_in_slice_a :
   assert property (lcache_mreq_wr_alloc_valid |-> lcache_mreq_wr_alloc.line[0] == SLICE_ID[0]);
@@ -368,6 +407,9 @@ module lam_mreq_chk
 
   contained_c :
   cover property (mreq_evt_contained);
+
+  reserved_slot_taken_c :
+  cover property (int'(request_held) == WR_SLOTS - WB_RESERVED_SLOTS && writeback_held != '0);
 
 endmodule
 
