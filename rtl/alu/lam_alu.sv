@@ -176,6 +176,7 @@ module lam_alu
         write_mask   = cas_write_mask;
       end
       SRC_KEEP: write_mask = '0;
+      default: ;
     endcase
   end
 
