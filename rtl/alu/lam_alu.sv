@@ -167,7 +167,7 @@ module lam_alu
   always_comb begin
     source_value = old_line;
     write_mask   = ctl.mask;
-    unique case (source)
+    case (source)
       SRC_DATA: source_value = data;
       SRC_SUM: source_value = sum;
       SRC_MINMAX: source_value = minmax_result;
@@ -176,6 +176,7 @@ module lam_alu
         write_mask   = cas_write_mask;
       end
       SRC_KEEP: write_mask = '0;
+      default: ;
     endcase
   end
 
