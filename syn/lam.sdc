@@ -1,10 +1,23 @@
 # CLOCK
 # Times are in picoseconds, the unit of the ASAP7 libraries.
 set clock_period 3000
+set clock_insertion 300
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty -setup 100 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# Port delays count from a virtual clock that arrives with the expected
+# insertion delay, as logic on the same chip clock outside the block would.
+# Timed against the bare clock pin, every input was padded for hold by the
+# depth of the tree, and those buffers then cost setup.
+create_clock -name clk_ports -period $clock_period
+set_clock_latency -source $clock_insertion [get_clocks clk_ports]
+set_clock_uncertainty -setup 100 [get_clocks clk_ports]
+set_clock_uncertainty -hold 20 [get_clocks clk_ports]
+
+# Ideal latency until the tree is built
+set_clock_latency $clock_insertion [get_clocks clk]
 
 # PORT DELAYS
 # The logic outside the block gets 40% of the period on each side.
@@ -12,10 +25,10 @@ set io_delay_max [expr {0.4 * $clock_period}]
 set io_delay_min 50
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $io_delay_max -clock clk $data_inputs
-set_input_delay -min $io_delay_min -clock clk $data_inputs
-set_output_delay -max $io_delay_max -clock clk [all_outputs]
-set_output_delay -min $io_delay_min -clock clk [all_outputs]
+set_input_delay -max $io_delay_max -clock clk_ports $data_inputs
+set_input_delay -min $io_delay_min -clock clk_ports $data_inputs
+set_output_delay -max $io_delay_max -clock clk_ports [all_outputs]
+set_output_delay -min $io_delay_min -clock clk_ports [all_outputs]
 
 # PORT LOADS
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
