@@ -31,51 +31,53 @@ module lam_sarb_chk
 
   default disable iff (!rst_n);
 
+  // Every $past and $stable below takes a module-level signal. Verilator 5.052
+  // resolves a sampled-value function of a signal declared inside a generate
+  // loop to the first iteration's copy, so slice 1 and host 1 onwards would
+  // compare against slice 0 and host 0.
+  logic [NUM_SLICES-1:0][NUM_HOSTS-1:0] grant;
+  logic [NUM_SLICES-1:0][NUM_HOSTS-1:0] release_entry;
+  logic [NUM_SLICES-1:0][NUM_HOSTS-1:0] shared_grant;
+
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_slice
-    logic [NUM_HOSTS-1:0] grant;
-    logic [NUM_HOSTS-1:0] release_entry;
-    logic [NUM_HOSTS-1:0] shared_grant;
-
     for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_host
-      lam_host_req_t head;
-
-      assign head = hport_sarb_req[host][slice];
-      assign grant[host] = sarb_hport_grant[host][slice];
-      assign release_entry[host] = hport_sarb_release[host][slice];
-      assign shared_grant[host] = grant[host] && hport_sarb_shared[host][slice];
+      assign grant[slice][host] = sarb_hport_grant[host][slice];
+      assign release_entry[slice][host] = hport_sarb_release[host][slice];
+      assign shared_grant[slice][host] = grant[slice][host] && hport_sarb_shared[host][slice];
 
       // GRANT RULES
       grant_needs_valid_a :
-      assert property (grant[host] |-> hport_sarb_valid[host][slice]);
+      assert property (grant[slice][host] |-> hport_sarb_valid[host][slice]);
 
       no_grant_pending_extent_a :
-      assert property (grant[host] && xtbl_sarb_pending_valid
-          |-> head.addr[EXTENT_LSB+:EXTENT_W] != xtbl_sarb_pending_extent);
+      assert property (grant[slice][host] && xtbl_sarb_pending_valid
+          |-> hport_sarb_req[host][slice].addr[EXTENT_LSB+:EXTENT_W] != xtbl_sarb_pending_extent);
 
       no_grant_held_set_a :
-      assert property (grant[host] |-> !slice_sarb_set_hold[slice][head.addr[SET_LSB+:SET_W]]);
+      assert property (grant[slice][host]
+          |-> !slice_sarb_set_hold[slice][hport_sarb_req[host][slice].addr[SET_LSB+:SET_W]]);
 
       no_grant_empty_pool_a :
-      assert property (grant[host] && hport_sarb_shared[host][slice] |-> pool[slice] != '0);
+      assert property (grant[slice][host] && hport_sarb_shared[host][slice] |-> pool[slice] != '0);
 
       // The granted request reaches the slice with its host index.
       grant_lands_a :
-      assert property (grant[host] |=> sarb_slice_valid[slice]
+      assert property (grant[slice][host] |=> sarb_slice_valid[slice]
           && sarb_slice_req[slice].host == HOST_W'(host)
           && sarb_slice_req[slice].req == $past(
-          head
+          hport_sarb_req[host][slice]
       ));
     end
 
     // ONE GRANT PER SLICE PER CYCLE
     one_grant_a :
-    assert property ($onehot0(grant));
+    assert property ($onehot0(grant[slice]));
 
     one_release_a :
-    assert property ($onehot0(release_entry));
+    assert property ($onehot0(release_entry[slice]));
 
     no_grant_when_stalled_a :
-    assert property (sarb_slice_valid[slice] && !slice_sarb_ready[slice] |-> grant == '0);
+    assert property (sarb_slice_valid[slice] && !slice_sarb_ready[slice] |-> grant[slice] == '0);
 
     // ARBITRATE REGISTER
     slice_valid_held_a :
@@ -92,9 +94,9 @@ module lam_sarb_chk
     assert property (1'b1 |=> int'(pool[slice]) == int'($past(
         pool[slice]
     )) - int'($past(
-        |shared_grant
+        |shared_grant[slice]
     )) + int'($past(
-        |release_entry
+        |release_entry[slice]
     )));
   end
 
