@@ -1,0 +1,3 @@
+tb/lam_cov.sv
+tb/lam_cov_fp.sv
+tb/lam_cov_issue.sv
