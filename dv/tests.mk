@@ -13,7 +13,12 @@ DV_TESTS := \
   eviction_issue_distance fp_fill_next_owner read_at_return_slot read_at_eviction_slot \
   unlocked_line_back_to_back hits_back_to_back \
   fetching_ops posted_ops issue_distance_fp flush ecc_single_bit ecc_double_bit \
-  target_hit_latency target_hot_line target_stream target_accuracy posted_stream
+  target_hit_latency target_hot_line target_stream target_accuracy posted_stream \
+  line_states \
+  fp_result_classes \
+  fill_error_many_waiters \
+  cas_during_fold \
+  reduction_to_victim
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

@@ -13,6 +13,7 @@ package lam_test_pkg;
   `include "lam_tests_mutants.svh"
   `include "lam_tests_accuracy.svh"
   `include "lam_tests_ecc.svh"
+  `include "lam_tests_coverage.svh"
 
   function automatic lam_test create_test(string name);
     case (name)
@@ -55,6 +56,11 @@ package lam_test_pkg;
       "ecc_single_bit": begin ecc_single_bit_test t = new(); return t; end
       "ecc_double_bit": begin ecc_double_bit_test t = new(); return t; end
       "hits_back_to_back": begin hits_back_to_back_test t = new(); return t; end
+      "line_states": begin line_states_test t = new(); return t; end
+      "fp_result_classes": begin fp_result_classes_test t = new(); return t; end
+      "fill_error_many_waiters": begin fill_error_many_waiters_test t = new(); return t; end
+      "cas_during_fold": begin cas_during_fold_test t = new(); return t; end
+      "reduction_to_victim": begin reduction_to_victim_test t = new(); return t; end
       default: return create_model_test(name);
     endcase
   endfunction
