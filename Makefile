@@ -11,12 +11,13 @@ else
 TEST_BUILDS := $(BUILD)
 endif
 
-.PHONY: help lint elab test model formal mutants synth pnr clean
+.PHONY: help lint elab test coverage model formal mutants synth pnr clean
 
 help:
 	@echo "make lint                  Verilator and slang on every build in rtl/build"
 	@echo "make elab                  synthesis lint of the default and min builds"
 	@echo "make test SEED=n BUILD=b   test suite on one build (default), or on every build with BUILD=all"
+	@echo "make coverage SEED=n       line, branch and cover-point coverage under Verilator, every build"
 	@echo "make model                 model checks of the protocol"
 	@echo "make synth                 synthesis and timing of $(TOP) at 333 MHz"
 	@echo "make pnr                   layout of one slice with a 64-line cache"
@@ -26,6 +27,7 @@ help:
 include tools/sim.mk
 include tools/syn.mk
 -include dv/tests.mk
+include dv/coverage.mk
 
 # LINT
 VERILATOR ?= verilator
