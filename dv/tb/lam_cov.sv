@@ -184,8 +184,10 @@ module lam_cov
     int man_w = (req.etype == ET_F32) ? 23 : (req.etype == ET_F16) ? 10 : 7;
     bit [2:0] seen = '0;
     for (int element = 0; element < DATA_W / size; element++) begin
-      logic [63:0] bits = 64'(req.data >> (element * size)) & ((64'd1 << size) - 1);
-      logic sign = bits[size-1];
+      logic [63:0] bits;
+      logic sign;
+      bits = 64'(req.data >> (element * size)) & ((64'd1 << size) - 1);
+      sign = bits[size-1];
       if (!req.mask[element*size/8]) continue;
       if (fp_class(bits, exp_w, man_w) == FP_ZERO) seen[sign ? CONTRIBUTION_NEG_ZERO : CONTRIBUTION_POS_ZERO] = 1'b1;
       if (fp_class(bits, exp_w, man_w) == FP_NAN && !bits[man_w-1]) seen[CONTRIBUTION_SNAN] = 1'b1;
@@ -284,7 +286,8 @@ module lam_cov
 
       for (int host = 0; host < NUM_HOSTS; host++) begin
         if (host_rsp_valid[host] && host_rsp_ready[host]) begin
-          int key = key_of(host, host_rsp[host].tag);
+          int key;
+          key = key_of(host, host_rsp[host].tag);
           if (pending.exists(key)) begin
             if (!pending[key].flush) begin
               line_count[pending[key].line]--;
@@ -297,8 +300,9 @@ module lam_cov
 
       for (int host = 0; host < NUM_HOSTS; host++) begin
         if (host_req_valid[host] && host_req_ready[host]) begin
-          lam_host_req_t req = host_req[host];
+          lam_host_req_t req;
           pending_t entry;
+          req = host_req[host];
           entry.line = line_t'(req.addr[POOL_ADDR_W-1:LINE_OFFSET_W]);
           entry.flush = (req.op == OP_FLUSH);
           entry.accepted = cycle;

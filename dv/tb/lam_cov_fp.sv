@@ -75,11 +75,18 @@ module lam_cov_fp
   // SAMPLING
   always @(posedge clk) begin
     if (valid_d6 && valid_q[2]) begin
-      int low_exp = 11;
-      int low_man = 52;
-      int high_exp = 8;
-      int high_man = 23;
-      bit bf16 = (etype_q[2] == ET_BF16);
+      int low_exp;
+      int low_man;
+      int high_exp;
+      int high_man;
+      bit bf16;
+
+      // Block variables of an always block are static, so each is set here.
+      low_exp = 11;
+      low_man = 52;
+      high_exp = 8;
+      high_man = 23;
+      bf16 = (etype_q[2] == ET_BF16);
 
       unique case (kind_d6)
         FPK_F64, FPK_F32, FPK_H16: operation = (op_q[2] == OP_FETCH_FADD) ? OP_FETCH : OP_ROUNDED;
