@@ -145,12 +145,18 @@ class reduction_to_victim_test extends lam_coverage_test;
       set_lines(incoming, slice, set, 4 * CACHE_WAYS, 6420 + 64 * round);
       foreach (resident[i]) send(i % NUM_HOSTS, fetch_add_req(resident[i], 0, 1));
       wait_quiet();
+
+      // slow write responses keep the victims Evicting while the reductions arrive
+      env.mem.latency_min = 200;
+      env.mem.latency_max = 260;
       foreach (incoming[i]) begin
         line_t target = resident[$urandom_range(CACHE_WAYS - 1)];
         send(i % 4, fetch_add_req(incoming[i], 1, 1));
         send(4 + i % 4, (i % 2) ? posted_req(OP_FADD_P, ET_F32, target) : posted_req(OP_ADD_P, ET_S32, target, 1'b0));
       end
       wait_quiet();
+      env.mem.latency_min = 27;
+      env.mem.latency_max = 50;
     end
   endtask
 endclass
