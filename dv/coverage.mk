@@ -26,6 +26,7 @@ COV_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 # The default build runs the whole list and the option builds their subset.
 COV_TESTS = $(if $(filter default,$(1)),$(DV_TESTS),$(DV_OPTION_TESTS))
 COV_RUNS := $(foreach b,$(COV_BUILDS),$(patsubst %,$(COV_OUT)/$(b)/%.result,$(call COV_TESTS,$(b))))
+COV_BINARIES := $(foreach b,$(COV_BUILDS),$(COV_OUT)/$(b)/obj/vtb)
 
 .PHONY: coverage coverage-check coverage-runs
 
@@ -42,7 +43,8 @@ coverage-check:
 	@test -f dv/tests.mk || { echo "coverage: dv/tests.mk is missing" >&2; exit 1; }
 	@test -f $(COV_EXCLUSIONS) || { echo "coverage: $(COV_EXCLUSIONS) is missing" >&2; exit 1; }
 
-coverage-runs: $(COV_RUNS)
+# The builds are listed first so that they start before any test.
+coverage-runs: $(COV_BINARIES) $(COV_RUNS)
 
 # BUILDS
 # Verilation writes the makefile, and the C++ compile then runs as a sub-make,
