@@ -102,7 +102,8 @@ The table below lists what passes between units.
      - One granted request per slice per cycle (sarb_slice_req) from the
        Arbitrate register, against slice_sarb_ready
    * - lam_slice to lam_sarb
-     - slice_sarb_set_hold, one bit per cache set
+     - slice_sarb_set_hold, one bit per cache set, and
+       slice_sarb_lock_full, one bit per lock set
    * - lam_xtbl to lam_sarb
      - The pending extent of an update in progress
    * - lam_slice and lam_xtbl
@@ -272,7 +273,13 @@ its allocate, append or free by line address to the request behind it in
 Intake 1, and it also sees a free made by D0 in the same cycle. Two requests
 to one line cannot both allocate, and no append is lost when requests to a
 line arrive in consecutive cycles. A full lock set holds the
-slice's intake until a way frees, and each such cycle is counted.
+slice's intake until a way frees, and each such cycle is counted. To keep one
+full set from stalling the lines of every other set, each slice also sends the
+arbiter a registered flag per lock set with at most one free way, and the host port
+keeps the lock set of each queued request next to its extent and cache set.
+The arbiter grants no request whose lock set is flagged. The free way left
+over serves the few requests granted before the flag rose, so intake rarely
+waits.
 
 Ownership passes when the owner issues its final data-pipeline slot. The
 next waiter becomes the owner in that cycle. Because the pipeline is in order
@@ -360,18 +367,34 @@ does not stall once issued. Owners that may issue wait in a per-slice ready
 FIFO of lock entries, and D0 takes its head. There is no age matrix and no
 oldest-first select over the request buffer.
 
+Beside the FIFO, D0 keeps a wait line of four stages for owners that it
+knows to be spaced. These are the successor handed over at a four-stage
+final slot and the owner of a fold slot. Such an owner skips the FIFO and is
+offered to D0 ahead of the FIFO head four cycles after its producer issued,
+which is the first cycle its entry is clear. If it does not issue then, it
+joins the back of the FIFO. The offer is decided one cycle early, so the
+only logic it adds in front of the cache-state read is a 2:1 select. The
+FIFO head gives way to waiting owners for at most three cycles in a row, so
+the FIFO keeps moving under many busy FP lines.
+
+With this, two FP lines that each take a slot every four cycles leave half
+of the cycles to owners of other lines, and a fold no longer holds up the
+owners behind its owner. The figure is measured by ``make test``
+(``target_mixed_issue``).
+
 D0 chooses among these sources, highest priority first:
 
 1. A memory read return. It is the fill and execution of an allocating owner,
    the data of a READ miss, or the poisoned response of a READ miss with an
    error. Returns cannot wait, so RREADY is held high.
-2. Writeback slots: eviction writebacks, fold-and-writebacks and poison
-   rewrites, each once a write slot is free.
-3. The head of the ready FIFO, which holds owners and intake-error slots in
-   the order they became ready. D0 reads the owner's cache state. If the line
-   is Accumulating and the operation is not a posted reduction of the same
-   format, a fold slot issues first and the owner follows it once the fold's
-   spacing allows.
+2. Writeback slots: eviction writebacks and fold-and-writebacks, each once
+   a write slot is free.
+3. A waiting owner whose spacing has ended, then the head of the ready FIFO,
+   which holds owners and poison rewrites in the order they became ready.
+   Error slots take turns with them. D0 reads the owner's cache state. If the
+   line is Accumulating and the operation is not a posted reduction of the
+   same format, a fold slot issues first and the owner moves to the wait line
+   until the fold's spacing allows it to follow.
 4. Flush walk slots and FLUSH completion slots, with a guaranteed share of
    the issue cycles so that they cannot starve.
 
@@ -465,15 +488,19 @@ producer sets.
 
 The rule holds for any consumer, including a READ, a writeback or a walk
 slot. It keeps the results bit-exact with sequential rounding in lock-grant
-order. A lock entry whose head is held by spacing is pushed into the ready
-FIFO only when the head may issue.
+order. Every owner that D0 itself makes spaced goes through the wait line.
+An owner that reaches the FIFO head while still spaced by some other slot,
+such as a walk writeback that folds its line, or that waits for a write
+slot, is pushed to the back of the FIFO, and that cycle issues no owner.
+Each lock entry has at most one place among the FIFO and the wait line, so
+reordering owners between them keeps the per-line order.
 
 The resources that a slot needs at D7 are reserved at D0. A WRITE miss,
 writeback, fold-and-writeback, poison rewrite or walk writeback takes its
 write slot at D0, and the slot's entry in the write data buffer comes with
-it. A request write needs more than two free slots, and a writeback needs
-one. Completions into lam_resp and trace records have no backpressure, so
-they need nothing reserved.
+it. A request write (a WRITE miss or a poison rewrite) needs more than two
+free slots, and a writeback needs one. Completions into lam_resp and trace
+records have no backpressure, so they need nothing reserved.
 
 ALU
 ---
@@ -550,10 +577,11 @@ RUSER and WUSER carry one poison bit per line.
        slot
    * - Write slots
      - 34
-     - AWID is the slot. Request writes may use all but the last two free
-       slots, and writebacks may use any free slot
+     - AWID is the slot. Request writes (WRITE misses and poison rewrites)
+       may use all but the last two free slots, and writebacks may use any
+       free slot
    * - Write data buffer
-     - 34
+     - 34 (64 words)
      - Data, strobes and poison of one write, indexed by write slot and
        written at D7
 
@@ -570,9 +598,20 @@ for an older write to its line does not block another slot's data, and a
 reissue takes its beat from its slot. AW and W of one write go in the same
 cycle, or W later.
 
-Writebacks bypass the lock table. They may take any free write slot, and
-request writes leave the last two free slots to them, so that evictions keep
-moving behind a burst of WRITE misses.
+Slot numbers are 6 bits wide on every path, from the pick and from the R and
+B channels, while there are only 34 write slots. The write side reads its
+slot arrays through one-hot selects, so a number past the last slot selects
+nothing, and the write data buffer has a word for each of the 64 numbers (it
+fills one 64-word macro either way). An R or B whose ID names no slot that
+waits for it is dropped before it can free a slot or reach the pipeline.
+
+Eviction and walk writebacks bypass the lock table. They may take any free
+write slot, and request writes leave the last two free slots to them, so
+that evictions keep moving behind a burst of WRITE misses or failed READ
+misses. A poison rewrite is reissued and reported like a writeback, but it
+holds its line's lock, so it counts as a request write. The issue stage
+marks such writes as locked when it takes the slot, and the checker of
+lam_mreq counts the busy slots of each class from that bit.
 
 A writeback whose write response is SLVERR or DECERR keeps its slot, and the
 line's reads stay held. It is issued once more with the same data, full
@@ -669,8 +708,9 @@ memory or flags.
      - The return slot records the poisoned response, and the READ's trace
        record and response come from it. The owner keeps its lock and
        request-buffer entry and is queued for a poison rewrite slot
-       (TR_POISON_WB), which waits for a write slot and writes the line with
-       full strobes and WUSER set. Ownership passes at that write's response
+       (TR_POISON_WB), which waits for a request write slot and writes the
+       line with full strobes and WUSER set. Ownership passes at that write's
+       response
    * - Read returns OKAY with RUSER set
      - Response poisoned. A fill installs the line poisoned
    * - WRITE with poison, or a partial WRITE to a poisoned line

@@ -14,6 +14,11 @@ DV_TESTS := \
   unlocked_line_back_to_back hits_back_to_back \
   fetching_ops posted_ops issue_distance_fp flush ecc_single_bit ecc_double_bit \
   target_hit_latency target_hot_line target_stream target_accuracy posted_stream \
+  plru_victims \
+  plru_locked_handoff \
+  hot_fp_line \
+  target_mixed_issue \
+  reserved_write_slots \
   line_states \
   fp_result_classes \
   fill_error_many_waiters \

@@ -34,9 +34,11 @@ class lam_axi_mem;
   // LATENCY AND BACKPRESSURE
   int unsigned latency_min = 27;
   int unsigned latency_max = 50;
+  int unsigned write_extra_latency;  // added to every write response
   int unsigned arready_permille = 1000;
   int unsigned awready_permille = 1000;
   int unsigned wready_permille = 1000;
+  int unsigned read_latency_lines[line_t];  // fixed read latency of a line, in place of the drawn one
 
   // ERROR INJECTION
   int unsigned read_err_permille;
@@ -168,7 +170,7 @@ class lam_axi_mem;
       touch(line);
       read.id = port.ar.id;
       read.line = line;
-      read.due = draw_due(cycle);
+      read.due = read_latency_lines.exists(line) ? cycle + read_latency_lines[line] : draw_due(cycle);
       read.resp = draw_error(read_err_lines, line, read_err_permille);
       read.data = image_data[line];
       read.poison = image_poison[line];
@@ -209,7 +211,7 @@ class lam_axi_mem;
       write.id = aw.id;
       write.line = aw.line;
       write.w = ws[s].pop_front();
-      write.due = draw_due(cycle);
+      write.due = draw_due(cycle) + write_extra_latency;
       writes[s].push_back(write);
     end
 
