@@ -493,7 +493,7 @@ class plru_victims_test extends lam_model_test;
       read_counter(s, EvictionCounter, eviction_base[s]);
       read_counter(s, WritebackCounter, writeback_base[s]);
       for (int k = 0; k < SetsPerSlice; k++) begin
-        lam_plru_set set = new(s, (k * (sets() / SetsPerSlice) + s + 1) % sets());
+        lam_plru_set set = new(s, (k * (super.sets() / SetsPerSlice) + s + 1) % super.sets());
         sets.push_back(set);
       end
     end
