@@ -15,6 +15,7 @@ package lam_test_pkg;
   `include "lam_tests_ecc.svh"
   `include "lam_tests_replacement.svh"
   `include "lam_tests_coverage.svh"
+  `include "lam_tests_latency.svh"
 
   function automatic lam_test create_test(string name);
     case (name)
@@ -66,8 +67,19 @@ package lam_test_pkg;
       "fill_error_many_waiters": begin fill_error_many_waiters_test t = new(); return t; end
       "cas_during_fold": begin cas_during_fold_test t = new(); return t; end
       "reduction_to_victim": begin reduction_to_victim_test t = new(); return t; end
-      default: return create_model_test(name);
+      default: return create_other_test(name);
     endcase
+  endfunction
+
+  // A name ending in _early runs that test with the memory answering early.
+  function automatic lam_test create_other_test(string name);
+    lam_test t = create_model_test(name);
+    if (t == null) t = create_latency_test(name);
+    if (t == null && name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_early") begin
+      t = create_test(name.substr(0, name.len() - 7));
+      if (t != null) t.early_memory = 1'b1;
+    end
+    return t;
   endfunction
 
 endpackage
