@@ -53,14 +53,16 @@ module lam_cov_fp
   int operation;
   int result_class;
 
-  covergroup fp_result_cg;
-    operation: coverpoint operation {
+  // The values go in as arguments of sample, because Verilator reads the
+  // module variables of a covergroup from one instance of the module only.
+  covergroup fp_result_cg with function sample(int operation_value, int result_value);
+    operation: coverpoint operation_value {
       bins fetch_fadd = {OP_FETCH};
       bins fadd_rounded = {OP_ROUNDED};
       bins fadd_accumulate = {OP_ACCUMULATE};
       bins fold = {OP_FOLD};
     }
-    result: coverpoint result_class {
+    result: coverpoint result_value {
       bins zero = {FP_ZERO};
       bins subnormal = {FP_SUBNORMAL};
       bins normal = {FP_NORMAL};
@@ -111,12 +113,12 @@ module lam_cov_fp
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (kind_d6 != FPK_NONE && write_low_d6[lane]) begin
           result_class = fp_class(result_low[lane] & ((64'd1 << (1 + low_exp + low_man)) - 1), low_exp, low_man);
-          fp_result_cov.sample();
+          fp_result_cov.sample(operation, result_class);
         end
         if (kind_d6 != FPK_NONE && write_high_d6[lane]) begin
           result_class = fp_class(64'(result_high[lane]) & ((64'd1 << (1 + high_exp + high_man)) - 1), high_exp,
                                   high_man);
-          fp_result_cov.sample();
+          fp_result_cov.sample(operation, result_class);
         end
       end
     end

@@ -21,14 +21,16 @@ module lam_cov_issue
   lam_class_e request_class;
   int line_state;
 
-  covergroup issue_state_cg;
-    request_class: coverpoint request_class {
+  // The values go in as arguments of sample, because Verilator reads the
+  // module variables of a covergroup from one instance of the module only.
+  covergroup issue_state_cg with function sample(lam_class_e class_value, int state_value);
+    request_class: coverpoint class_value {
       bins read = {CL_READ};
       bins write = {CL_WRITE};
       bins fetch = {CL_FETCH};
       bins posted = {CL_POSTED};
     }
-    line_state: coverpoint line_state {
+    line_state: coverpoint state_value {
       bins miss = {STATE_MISS};
       bins clean = {STATE_CLEAN};
       bins dirty = {STATE_DIRTY};
@@ -47,7 +49,7 @@ module lam_cov_issue
     if (rst_n && sel_ret) begin
       request_class = ret_ctx.req_kind.cls;
       line_state = STATE_MISS;
-      issue_state_cov.sample();
+      issue_state_cov.sample(request_class, line_state);
     end else if (rst_n && sel_ready && !ready_head.poison_wb) begin
       request_class = ready_head.owner.kind.cls;
       if (!ready_head.owner.cached) begin
@@ -60,7 +62,7 @@ module lam_cov_issue
           default: line_state = STATE_OTHER;
         endcase
       end
-      issue_state_cov.sample();
+      issue_state_cov.sample(request_class, line_state);
     end
   end
 
