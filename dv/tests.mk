@@ -34,6 +34,7 @@ DV_TESTS := \
   reserved_write_slots \
   line_states \
   fp_result_classes \
+  fp_results_directed \
   fill_error_many_waiters \
   cas_during_fold \
   reduction_to_victim

@@ -64,6 +64,7 @@ package lam_test_pkg;
       "hot_fp_line": begin hot_fp_line_test t = new(); return t; end
       "line_states": begin line_states_test t = new(); return t; end
       "fp_result_classes": begin fp_result_classes_test t = new(); return t; end
+      "fp_results_directed": begin fp_results_directed_test t = new(); return t; end
       "fill_error_many_waiters": begin fill_error_many_waiters_test t = new(); return t; end
       "cas_during_fold": begin cas_during_fold_test t = new(); return t; end
       "reduction_to_victim": begin reduction_to_victim_test t = new(); return t; end

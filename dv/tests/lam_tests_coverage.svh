@@ -95,6 +95,54 @@ class fp_result_classes_test extends lam_coverage_test;
   endtask
 endclass
 
+// FP adds onto lines written just before, so that every result class is
+// known: a sum with zero gives the operand's own class, and the sums of
+// opposite values cancel to a zero or a subnormal.
+class fp_results_directed_test extends lam_coverage_test;
+  int unsigned index = 6500;
+
+  function void add_to_written(int unsigned host, logic [DATA_W-1:0] contents, lam_op_e op, lam_etype_e etype,
+                               logic [63:0] value, bit read_after = 1'b0);
+    line_t line = make_line(index % 2, index % 32, index);
+    index++;
+    send(host, write_req(line, contents));
+    if (op == OP_FETCH_FADD) send(host, atomic_req(op, etype, line, 0, 128'(value)));
+    else send(host, uniform_req(op, etype, line, value));
+    if (read_after) send(host, read_req(line));
+  endfunction
+
+  virtual task run();
+    logic [63:0] f64[] = '{64'h0, 64'h0000_0000_0000_0001, 64'h3FF0_0000_0000_0000, 64'h7FF0_0000_0000_0000,
+                          64'h7FF8_0000_0000_0000};
+    logic [63:0] f32[] = '{64'h0, 64'h0000_0001, 64'h3F80_0000, 64'h7F80_0000, 64'h7FC0_0000};
+    logic [63:0] bf16[] = '{64'h0, 64'h0001, 64'h3F80, 64'h7F80, 64'h7FC0};
+    start();
+
+    // ADDS TO ZERO
+    foreach (f64[v]) begin
+      add_to_written(0, '0, OP_FETCH_FADD, ET_F64, f64[v]);
+      add_to_written(1, '0, OP_FETCH_FADD, ET_F32, f32[v]);
+      add_to_written(2, '0, OP_FADD_P, ET_F64, f64[v]);
+      add_to_written(3, '0, OP_FADD_P, ET_F32, f32[v], 1'b1);
+      add_to_written(4, '0, OP_FADD_P, ET_BF16, bf16[v], 1'b1);
+    end
+    wait_quiet();
+
+    // CANCELLATION
+    // 1.5 * 2^emin less 2^emin leaves a subnormal, and 1 - 1 a zero.
+    add_to_written(0, uniform_req(OP_WRITE, ET_F64, '0, 64'h0018_0000_0000_0000).data, OP_FETCH_FADD, ET_F64,
+                   64'h8010_0000_0000_0000);
+    add_to_written(1, uniform_req(OP_WRITE, ET_F32, '0, 64'h00C0_0000).data, OP_FETCH_FADD, ET_F32, 64'h8080_0000);
+    add_to_written(2, uniform_req(OP_WRITE, ET_F64, '0, 64'h0018_0000_0000_0000).data, OP_FADD_P, ET_F64,
+                   64'h8010_0000_0000_0000);
+    add_to_written(5, uniform_req(OP_WRITE, ET_F64, '0, 64'h3FF0_0000_0000_0000).data, OP_FETCH_FADD, ET_F64,
+                   64'hBFF0_0000_0000_0000);
+    add_to_written(6, uniform_req(OP_WRITE, ET_F64, '0, 64'h3FF0_0000_0000_0000).data, OP_FADD_P, ET_F64,
+                   64'hBFF0_0000_0000_0000);
+    wait_quiet();
+  endtask
+endclass
+
 // A fill answered with SLVERR, then with DECERR, while eight or more
 // requests wait behind the owner on the line.
 class fill_error_many_waiters_test extends lam_error_test;
