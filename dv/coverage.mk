@@ -19,9 +19,10 @@ COV_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/build/*.f dv/tb.f dv/t
 COV_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user \
   --timescale 1ns/1ps -Wno-lint -Wno-style --top-module tb -o vtb
 
-# The generated C++ is about 80 MB a build, so it is compiled at -O0 to keep
-# the build short. A test still runs in about a minute.
-COV_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# The generated C++ is about 80 MB a build. The code that runs every cycle is
+# compiled at -O1, because at -O0 a test runs about thirty times slower, and
+# the set-up code, two fifths of the total, stays at -O0.
+COV_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # The default build runs the whole list and the option builds their subset.
 COV_TESTS = $(if $(filter default,$(1)),$(DV_TESTS),$(DV_OPTION_TESTS))
