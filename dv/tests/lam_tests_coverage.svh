@@ -54,9 +54,11 @@ class line_states_test extends lam_coverage_test;
   endtask
 endclass
 
-// FP adds whose results are zeros, subnormals, normals, infinities and
-// NaNs, as fetching adds, posted adds rounded in F64, posted adds into the
-// wide accumulator, and the folds that a READ starts afterwards.
+// FP adds of zeros, subnormals, normals, infinities and NaNs onto the lines'
+// initial contents, as fetching adds, posted adds rounded in F64, posted adds
+// into the wide accumulator, and the folds that a READ starts afterwards.
+// Since the contents are mostly normal values, zero and subnormal results come
+// from the directed test below.
 class fp_result_classes_test extends lam_coverage_test;
   virtual task run();
     logic [63:0] f64[] = '{64'h0, 64'h8000_0000_0000_0000, 64'h0000_0000_0000_0001, 64'h3FF0_0000_0000_0000,
