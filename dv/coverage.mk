@@ -35,7 +35,7 @@ coverage: coverage-check
 	@rm -f $(COV_OUT)/*/*.result $(COV_OUT)/*/*.dat
 	@begin=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j$(COV_JOBS) coverage-runs SEED=$(SEED) || true; \
-	python3 dv/coverage_report.py --out $(COV_OUT) --exclusions $(COV_EXCLUSIONS) \
+	python3 dv/coverage_report.py --out $(COV_OUT) --exclusions $(COV_EXCLUSIONS) --known $(DV_KNOWN) \
 	  --merge $(COV_MERGE) --seconds $$(($$(date +%s) - begin)) $(COV_RUNS)
 
 coverage-check:

@@ -20,8 +20,22 @@ class ReportError(Exception):
     pass
 
 
-def read_results(result_files):
+def read_known(path):
+    known = set()
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if words and not words[0].startswith("#") and words[0].startswith("coverage/"):
+                known.add(words[0][len("coverage/") :])
+    return known
+
+
+# Returns the problems, the runs that passed and notes on listed runs. A
+# failed run that the known-issues list names is left out of the counts.
+def read_results(result_files, known):
     failed = []
+    passed = []
+    notes = []
     for path in result_files:
         run = os.path.relpath(path[: -len(".result")], "build/coverage")
         try:
@@ -32,9 +46,15 @@ def read_results(result_files):
             continue
         if not words or words[0] not in ("PASS", "FAIL"):
             failed.append(f"{run}: unreadable result file {path}")
-        elif words[0] == "FAIL":
+        elif words[0] == "PASS":
+            passed.append(path)
+            if run in known:
+                notes.append(f"{run}: listed as a known issue, now passes")
+        elif run in known:
+            notes.append(f"{run}: failed, a known issue, left out of the counts")
+        else:
             failed.append(f"{run}: failed, see {path[: -len('.result')]}.log")
-    return failed
+    return failed, passed, notes
 
 
 def merge(tool, out, result_files):
@@ -167,16 +187,19 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--merge", default="verilator_coverage")
     parser.add_argument("--seconds", type=int, default=0)
+    parser.add_argument("--known", required=True)
     parser.add_argument("results", nargs="+")
     args = parser.parse_args()
 
-    problems = read_results(args.results)
     report = []
+    problems = []
+    notes = []
     try:
+        problems, passed, notes = read_results(args.results, read_known(args.known))
         exclusions = read_exclusions(args.exclusions)
         if problems:
             raise ReportError("runs did not pass, so the counts are incomplete")
-        points = parse_points(merge(args.merge, args.out, args.results))
+        points = parse_points(merge(args.merge, args.out, passed))
         per_file, line_hits, arm_hits = measure(rtl_points(points, exclusions))
         groups = cover_groups(points)
     except (OSError, ReportError, ValueError) as error:
@@ -245,7 +268,7 @@ def main():
         f"branch coverage {branch_percent:.1f}% ({totals[2]} of {totals[3]})",
         f"exclusions {len(exclusions)}",
         f"cover-point bins {bins_hit} of {bins_all}",
-        f"runs {len(args.results)}, wall time {args.seconds} s",
+        f"runs {len(args.results)}, {len(args.results) - len(passed)} of them known issues, wall time {args.seconds} s",
     ]
     report = summary + [""] + report
     with open(os.path.join(args.out, "summary.txt"), "w") as handle:
@@ -253,6 +276,8 @@ def main():
 
     for text in summary:
         print(f"coverage: {text}")
+    for note in notes:
+        print(f"coverage: {note}")
     for failure in failures:
         print(f"coverage: {failure}", file=sys.stderr)
     print(f"coverage: report in {args.out}/summary.txt, annotated sources in {args.out}/annotated")
