@@ -31,7 +31,13 @@ DV_TESTS := \
   plru_locked_handoff \
   hot_fp_line \
   target_mixed_issue \
-  reserved_write_slots
+  reserved_write_slots \
+  line_states \
+  fp_result_classes \
+  fp_results_directed \
+  fill_error_many_waiters \
+  cas_during_fold \
+  reduction_to_victim
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

@@ -14,6 +14,7 @@ package lam_test_pkg;
   `include "lam_tests_accuracy.svh"
   `include "lam_tests_ecc.svh"
   `include "lam_tests_replacement.svh"
+  `include "lam_tests_coverage.svh"
   `include "lam_tests_latency.svh"
 
   function automatic lam_test create_test(string name);
@@ -61,6 +62,12 @@ package lam_test_pkg;
       "plru_victims": begin plru_victims_test t = new(); return t; end
       "plru_locked_handoff": begin plru_locked_handoff_test t = new(); return t; end
       "hot_fp_line": begin hot_fp_line_test t = new(); return t; end
+      "line_states": begin line_states_test t = new(); return t; end
+      "fp_result_classes": begin fp_result_classes_test t = new(); return t; end
+      "fp_results_directed": begin fp_results_directed_test t = new(); return t; end
+      "fill_error_many_waiters": begin fill_error_many_waiters_test t = new(); return t; end
+      "cas_during_fold": begin cas_during_fold_test t = new(); return t; end
+      "reduction_to_victim": begin reduction_to_victim_test t = new(); return t; end
       default: return create_other_test(name);
     endcase
   endfunction
