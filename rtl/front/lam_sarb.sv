@@ -72,8 +72,8 @@ module lam_sarb
 
     // ELIGIBILITY
     // A head is held while its extent has an update pending, while its cache
-    // set is held by the slice, while its lock set has no free way, and while
-    // it needs a shared entry and none is free.
+    // set is held by the slice, while the slice flags its lock set as nearly
+    // full, and while it needs a shared entry and none is free.
     assign pool_empty = (pool_q[slice] == '0);
 
     for (genvar host = 0; host < HOSTS; host++) begin : gen_host
