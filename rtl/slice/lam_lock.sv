@@ -19,7 +19,7 @@ module lam_lock
     output logic                        lock_intake_owner,
     output logic      [ LOCK_IDX_W-1:0] lock_intake_lock,
 
-    // lock sets with no free way
+    // lock sets with at most one free way
     output logic [SETS-1:0] lock_sarb_set_full,
 
     // cache entry of the line
@@ -151,7 +151,7 @@ module lam_lock
   assign lock_intake_stall = intake_lock_valid && (way_match == '0) && !any_free;
 
   // FULL SETS
-  // The arbiter holds requests to a full set, so that one request waiting
+  // The arbiter holds requests to a flagged set, so that one request waiting
   // for a way does not stall intake for the lines of every other set. A set
   // is flagged while at most one way is free, because the flag lags a cycle
   // and a few requests are already between the arbiter and intake 2.
@@ -164,6 +164,7 @@ module lam_lock
       end
     end
   end
+
   assign lock_intake_owner = intake_alloc;
   assign lock_intake_lock = intake_lock;
 
