@@ -773,7 +773,8 @@ nothing. Writes to read-only registers are ignored without error.
    * - 0x0000
      - ID
      - RO
-     - 0x4C414D01
+     - [31:8] 0x4C414D (ASCII "LAM"), [7:4] major and [3:0] minor version,
+       so 0x4C414D10 for version 1.0
    * - 0x0004
      - BUILD
      - RO

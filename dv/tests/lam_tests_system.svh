@@ -205,16 +205,19 @@ class registers_test extends lam_test;
     lam_host_req_t errors[3];
     line_t lines[$];
     logic [APB_DATA_W-1:0] build;
+    logic [APB_DATA_W-1:0] id;
 
     start();
 
     // identity and status
+    // ID of version 1.0
+    id = 32'h4C41_4D10;
     build = {16'(cache_lines), 12'b0, 1'(env.sb.cas128), 1'(env.sb.ecc), 1'(env.sb.half), 1'(env.sb.combine)};
-    expect_reg(REG_ID, LAM_ID_VALUE, "ID");
+    expect_reg(REG_ID, id, "ID");
     expect_reg(REG_BUILD, build, "BUILD");
     expect_reg(REG_STATUS, 32'h1, "STATUS");
     write_reg(REG_ID, 32'h0);
-    expect_reg(REG_ID, LAM_ID_VALUE, "ID after a write");
+    expect_reg(REG_ID, id, "ID after a write");
     expect_unmapped(16'h000C);
     expect_unmapped(16'h0020);
     expect_unmapped(16'h0244);
