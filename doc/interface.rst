@@ -210,16 +210,21 @@ extent is PA[40:28].
      - 4
      - The request's own memory access got SLVERR or DECERR
 
-The checks are made in the order decode, request, access, and the first
-failing one gives the status. A request with any error status has no effect on the cache,
-memory or sticky flags, and its response has data, poison, match and flags
-zero. Codes 5 to 7 are never returned.
+The checks are made at intake in the order decode, request, access, and the
+first failing one gives the status. These three are the intake errors. A
+request with an intake error takes no lock, has no effect on the cache, memory
+or sticky flags, and its response has data, poison, match and flags zero.
+``ST_MEM_ERR`` is not an intake error. A request answered with it was ordered
+and executed like any other, and its response is given under Poison and
+errors. Codes 5 to 7 are never returned.
 
-A host may have many requests outstanding, each with a tag. A request whose
-tag equals that of an outstanding request of the same host is not rejected.
-It is held in the port, and requests behind it from that host wait, until the
-earlier response has been transferred on the response channel. Responses are
-matched by tag. The hit path takes 15 cycles: a request accepted in cycle 0
+A host may have many requests outstanding, each with a tag. A tag is
+outstanding from the cycle its request leaves the port's ingress register
+(see Flow control) until its response is transferred. A request whose tag is
+outstanding is not rejected. It is accepted and held in the ingress register,
+so ``host_req_ready`` stays low and the host's later requests wait, until the
+cycle after the earlier response has been transferred. Responses are matched
+by tag. The hit path takes 15 cycles: a request accepted in cycle 0
 to a cached line with no other traffic has its response valid in cycle 15.
 
 Operations
@@ -379,7 +384,8 @@ compares and stores 16 bytes.
      - OR of the sticky flags of the lines it wrote, see Flush
 
 The response's poison bit is set for a READ, fetching op or posted op whose
-line is poisoned, and is 0 for WRITE and for error statuses. The compare
+line is poisoned, and is 0 for WRITE, FLUSH and intake errors. The request's
+poison bit is used only by WRITE. READ and FLUSH ignore it. The compare
 of CAS is bitwise, so for F32 and F64 +0 and -0 differ and a NaN
 can match. Integer ops raise no flags. Only FETCH_FADD, FETCH_MIN.F*,
 FETCH_MAX.F*, FADD_P and the fold raise flags.
@@ -438,9 +444,15 @@ The fold rounds each touched element once from the accumulator to the storage
 format, with RNE and the of, uf, nx and nv flags of any narrowing. A NaN
 becomes the storage format's canonical NaN. Untouched elements are returned unchanged
 and raise no flags. The fold's flags are ORed into the line's sticky flags,
-and the line is then a plain line. A fold happens before any READ, WRITE,
-fetching op, posted op of another type, or writeback of an accumulating line.
-Posted FADD_P of the same format continues to accumulate.
+and the line is then a plain line. A fold happens before every request to an
+accumulating line except a FADD_P of the line's data format, and before its
+writeback. FADD_P.F64, FADD_P of one of the other two widened formats (F16 on
+a BF16 line, for example), integer posted ops, READ, WRITE and fetching ops
+therefore fold first. FADD_P of the same format continues to accumulate. The
+mask plays no part. A FADD_P with an all-zero mask makes a plain line
+accumulating with no element touched, and the later fold (a ``TR_FOLD`` record
+with flags 0) changes no bits. A request with an all-zero mask that is not a FADD_P of
+the line's format folds the line like any other.
 
 FP64 posted adds and all integer posted ops are never widened: they update the
 plain line and FP64 rounds at each add. FETCH_FADD never accumulates. Without
@@ -481,10 +493,11 @@ gives each error and what is seen afterwards.
      - Its status, everything else zero
      - None. Logged and counted
    * - Fill (atomic or posted miss) answered SLVERR or DECERR
-     - ``ST_MEM_ERR``, poison 1, no update, match 0
-     - Line cached and poisoned. Each waiter meets it: READ returns poison,
-       atomics and posted ops complete ``ST_OK`` with poison and no update.
-       Its eviction writes it with WUSER 1 and full strobes
+     - ``ST_MEM_ERR``, poison 1, no update, match 0, flags 0
+     - Line cached Dirty and poisoned. Each waiter meets it: READ returns
+       poison, atomics and posted ops complete ``ST_OK`` with poison, no
+       update, match 0 and flags 0, and a WRITE follows the WRITE rows below.
+       Its eviction or a FLUSH walk writes it with WUSER 1 and full strobes
    * - READ miss answered SLVERR or DECERR
      - ``ST_MEM_ERR``, poison 1
      - The line is rewritten to memory with full strobes and WUSER 1
@@ -492,10 +505,12 @@ gives each error and what is seen afterwards.
        so waiters read a poisoned line with ``ST_OK``
    * - Read returns RUSER 1 with OKAY
      - ``ST_OK``, poison 1 (for a fill, no update)
-     - A fill installs the line poisoned
+     - A fill installs the line Dirty and poisoned, as for a fill error
    * - WRITE with poison set
      - ``ST_OK``
-     - Bytes stored, line poisoned (hit), or WUSER 1 (miss)
+     - Bytes stored, line poisoned (hit), or WUSER 1 (miss). With an all-zero
+       mask too, so a miss then sends WSTRB 0 with WUSER 1 and memory
+       poisons the line without changing a byte
    * - WRITE, mask not all ones, poison clear, to a poisoned line
      - ``ST_OK``
      - Bytes stored, line stays poisoned. On a miss the memory ORs WUSER into
@@ -509,27 +524,49 @@ gives each error and what is seen afterwards.
    * - Writeback (eviction, flush or poison rewrite) answered SLVERR or
        DECERR
      - None of its own. A FLUSH waiting for it gets ``ST_MEM_ERR``
-     - The write is issued once more with the same data, full strobes and
-       WUSER 1, and reads of the line stay held until it completes. Logged,
-       counted, interrupt
+     - The write is issued once more with the same AWID and data, full
+       strobes and WUSER 1, and reads of the line stay held until it
+       completes. The reissue has no trace record. Each failed attempt is
+       logged, counted and raises the interrupt
    * - That reissue also answered SLVERR or DECERR
      - As above
      - The slice enters containment until reset: each read return
-       transferred on its R channel in a later cycle is treated as poisoned
-       (as if RUSER were 1). STATUS shows it
+       transferred on its R channel in a cycle after that B is treated as
+       poisoned (as if RUSER were 1). STATUS shows it from the third cycle
+       after that B
    * - Single-bit ECC error in the cache (LAM_ECC)
      - Not visible
      - Corrected, the corrected line written back to the cache. Logged as
        ``ERR_ECC_CORR`` and counted
    * - Double-bit ECC error in the cache (LAM_ECC)
      - As for a poisoned line
-     - Line poisoned and made dirty, an accumulating line becomes plain.
-       Logged as ``ERR_ECC_UNCORR`` and counted
+     - Line poisoned and made Dirty. An accumulating line becomes plain
+       without a fold and keeps its sticky flags. A full-mask WRITE that
+       finds the error stores its own line and poison instead. Logged as
+       ``ERR_ECC_UNCORR`` and counted
 
 A poisoned line never accumulates, and posted ops to it change nothing,
 including its sticky flags. A fetching op on a poisoned line returns its
-sticky flags and clears them like any other. ECC errors cannot be caused from
-the ports. The testbench reaches them only by corrupting the cache RAM.
+sticky flags and clears them like any other. Its own flags are 0, and a CAS
+on it has match 0.
+
+ECC errors cannot be caused from the ports. The testbench reaches them only
+by corrupting the cache RAM, in which each cache entry is one word. The word
+holds, from the most significant end, the 8 check bits of the touched mask,
+the 8 check bits of each of lanes 15 to 0, the 32-bit touched mask and the
+16 lanes of 64 data bits (1,192 bits, lane i in [64i+63:64i]). A plain line
+is in lanes 0 to 7. One flipped bit in a lane or the mask with its check bits
+is a single-bit error, and two flipped bits in one of them a double-bit error.
+The way that holds a line is not visible at the ports.
+
+A corruption is found by the first later slot that reads the entry from the
+RAM: a request's slot on the cached line (WRITE included), a fold, or an
+eviction or walk writeback. The slot counts one event, double-bit if any lane
+or the mask has two flipped bits, and every slot but an eviction writes the
+entry back re-encoded, so each corruption is counted once. A slot that takes
+the line by forwarding from a slot fewer than seven cycles ahead of it, and a
+fill, do not read the RAM, and their write replaces the corruption without an
+event.
 
 Ordering
 --------
@@ -541,14 +578,17 @@ Ordering
    * - Requests that meet
      - Outcome
    * - One host, one line
-     - Take effect in issue (accept) order. Their responses are delivered in
-       that order too
+     - Take effect in the order in which the port accepted them. Their
+       responses are delivered in that order too. Requests with an intake
+       error are not part of this order (see below)
    * - Different hosts, one line
      - Take effect in lock-grant order, which is the order of their
        ``TR_OP`` records in the slice's trace and of their sequence numbers
    * - Posted op, then any request ordered after it on the line
      - The later request sees the contribution. A posted op completes when it
-       enters the line's value or accumulator
+       enters the line's value or accumulator, and its response is sent after
+       that, so a request of any host accepted after the posted op's response
+       has been transferred sees it
    * - Accumulating line, then a READ, WRITE, fetching op, posted op of
        another type or eviction
      - A fold is made first (a ``TR_FOLD`` record, or the writeback record
@@ -559,10 +599,24 @@ Ordering
    * - READ miss answered with an error, then a later request
      - The later request takes effect after the poison rewrite's write
        response
-   * - Requests with an error status
-     - Not ordered against any other request
+   * - Requests with an intake error
+     - Not ordered against any other request. Their responses may come
+       before or after any response of the same host
    * - Different lines (any hosts)
      - Free. Responses of one host to different lines may come in any order
+   * - Posted ops of a host, then a FLUSH of that host
+     - The FLUSH completes after each of them has entered its line, and
+       after every in-range line they reached is in memory (see Flush)
+   * - Non-posted requests of a host (READ, WRITE, fetching ops), then a
+       FLUSH of that host
+     - Not ordered. The FLUSH does not wait for them, so memory at its
+       response may or may not hold their effect, and its response may come
+       before theirs. A host that needs them in memory waits for their
+       responses before sending the FLUSH
+   * - Requests of other hosts, then a FLUSH
+     - Not ordered. An effect that reached an in-range line before the walk
+       did is in memory at the FLUSH response, and a later one may or may
+       not be
    * - FLUSH, then later requests of the same host
      - Free. They are not held, and whether the FLUSH waits for their effects
        is not specified
@@ -577,6 +631,11 @@ Ordering
    * - Eviction and refill of a line
      - The refill reads memory after the writeback's write response, so it
        sees the written value
+   * - A request to a line chosen as a victim whose eviction has not yet
+       been issued (Evicting)
+     - The request waits until the eviction has been issued and then misses
+       (miss 1). Its read of memory, or a WRITE's write, is sent after the
+       writeback's write response
 
 Throughput to one line
 ~~~~~~~~~~~~~~~~~~~~~~
