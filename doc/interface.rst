@@ -119,6 +119,60 @@ the outstanding AXI transactions without waiting for them. The host link logic
 and the memory must be reset together with the engine, as AXI requires of
 both ends. Registers return to the reset values in the register map.
 
+Terms
+-----
+
+A few terms name what happens inside a slice. Each is tied below to what the
+ports show.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Term
+     - Meaning
+   * - Intake, taken in
+     - A request is taken in when its slice's arbiter hands it to the slice.
+       It then holds a request-buffer entry and gets the slice's next
+       sequence number (``seq`` in the trace), so intake order is ``seq``
+       order. Each slice takes in its own half of a FLUSH. A request that
+       has been accepted but not taken in waits in its port (see Flow
+       control)
+   * - Intake error
+     - ``ST_DECODE_ERR``, ``ST_REQUEST_ERR`` or ``ST_ACCESS_ERR``, found at
+       intake
+   * - Slot
+     - One pass through the slice's data pipeline. A slice issues at most one
+       slot per cycle, and each slot emits one trace record nine cycles after
+       it issues, so the trace shows the slots in issue order. A request's
+       own slot emits its ``TR_OP`` record. Folds, writebacks, poison
+       rewrites and FLUSH completions have slots of their own
+   * - Lock entry, owner, waiter
+     - A line with requests taken in and not finished has a lock entry in its
+       slice. The first request taken in for a line without an entry becomes
+       its owner, and later ones become waiters in intake order. Intake-error
+       requests and FLUSH take no lock entry
+   * - Lock grant
+     - The owner passes the lock to the next waiter when its own slot issues.
+       A WRITE miss passes it at its write response, and a READ miss
+       answered with an error at the poison rewrite's write response. The
+       entry is freed when the lock is passed with no waiter. Lock-grant
+       order is intake order
+   * - Locked line
+     - A cached line that has a lock entry
+   * - Line states
+     - Invalid, Filling, Clean, Dirty, Accumulating, Folding and Evicting,
+       defined under Cache replacement
+   * - Walk
+     - A FLUSH's pass over its slice's cache tags, see Flush
+   * - Sticky flags
+     - The five FP flags kept with each cached line, see Sticky flags
+   * - Build options
+     - LAM_COMBINE, LAM_HALF, LAM_ECC and LAM_CAS128, see Build options
+   * - Idle
+     - No request accepted at a host port and not yet answered there, no AXI
+       transaction outstanding and no APB access in progress
+
 Host requests and responses
 ---------------------------
 
@@ -673,10 +727,29 @@ to three responses behind the slice (a buffer of two per slice and the output
 register). A host that stops taking responses can therefore have up to 102
 accepted and unanswered requests for one slice.
 
-``host_req_ready[h]`` may depend on the slice that the presented request
-addresses (PA[6], or both slices for FLUSH). It can drop when the host's use
-in that slice is at 96, or at 8 or more while the slice's shared pool is
-empty, and when the port's small queue for that slice is full. A slice that is
+``host_req_ready[h]`` comes from flops and does not depend on the presented
+request. It is high while the port's ingress register is empty, and
+otherwise only in a cycle in which the request in that register moves on to
+the queue of its slice (PA[6]). The request moves on once its tag is not
+outstanding and that queue has room. A FLUSH needs room in both queues and
+also waits until the host's earlier FLUSH has its response valid at the port.
+
+Each slice's arbiter grants at most one queue head per cycle, in round-robin
+order over the hosts, and heads that have waited 16 cycles go before the
+others. A head is not granted while any of these holds:
+
+- The host's use in that slice is at 96, or at 8 or more while the slice's
+  shared pool is empty.
+- Its extent has an update pending (see Registers).
+- Its cache set is held (see Cache replacement).
+- Its lock set is flagged as nearly full (below).
+- The slice has stopped intake. It does so while a request waits at intake
+  for a lock way, for one cycle for each READ miss answered with an error,
+  in a cycle in which an extent RAM copy is written, and while its
+  queue of intake-error slots is nearly full.
+
+No bound on the wait for ``host_req_ready`` is given, because every hold above
+lasts as long as the traffic that causes it. A slice that is
 backpressured does not stop requests already queued for the other slice. A
 host that stops taking responses fills only its entries and throttles
 only itself: other hosts keep their reserve and the remaining shared entries.
@@ -697,7 +770,42 @@ Cache replacement
 Each slice caches lines in a set-associative cache of 8 ways. A 256-line slice
 has 32 sets and a 64-line slice has 8, and the set of a line is PA[11:7] or
 PA[9:7]. READ and WRITE misses do not allocate a way. An atomic or posted op
-that misses allocates one when the slice chooses its victim.
+that misses allocates one when the slice chooses its victim. Each way is in
+one of the states below. A state changes when the slot that changes it
+issues, nine cycles before that slot's record is on the trace port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Meaning, and what puts a line in it
+   * - Invalid
+     - No line. Every way after reset
+   * - Filling
+     - Chosen for an atomic or posted miss, waiting for the fill
+   * - Clean
+     - Equal to memory. Only a FLUSH walk writeback makes a line Clean
+   * - Dirty
+     - Plain line to be written back on eviction. A fill (with or without
+       error), a WRITE hit with any mask, a fetching or posted op on a line
+       that is not poisoned, a finished fold, a double-bit ECC error and a
+       failed walk writeback attempt make a line Dirty. The value need not
+       change: a CAS that fails, a min or max that keeps the old value and
+       an all-zero mask make it Dirty too
+   * - Accumulating
+     - Holds an accumulator (see Accumulation). Entered by a FADD_P of F32,
+       BF16 or F16 with LAM_COMBINE, on a hit or in its fill, unless the line
+       is poisoned
+   * - Folding
+     - A fold ahead of a request has issued and not finished
+   * - Evicting
+     - Chosen as a victim while Dirty or Accumulating, until its eviction
+       slot issues
+
+A READ never changes a line's state, and a fetching or posted op on a
+poisoned line leaves it unchanged. A Clean line therefore stays Clean only
+until a WRITE, fetching op or posted op reaches it.
 
 Each set keeps a pseudo-LRU tree of seven bits. Node 0 chooses between ways 0
 to 3 (0) and ways 4 to 7 (1). Nodes 1 and 2 choose between the two pairs of
@@ -713,12 +821,21 @@ which the slice takes in owners and chooses victims, which for requests sent
 one at a time is request order.
 
 The victim is chosen among the ways of the set that are not locked, not
-Filling, Folding or Evicting, and not being written back by a FLUSH walk. If
+Filling, Folding or Evicting, and not being written back by a FLUSH walk.
+Intake-error requests neither take a lock entry nor touch the tree. If
 one of them holds no line, the lowest-numbered such way is taken. Otherwise
 the tree is followed from node 0, and at each node the side that the node
 points to is taken unless that side holds no candidate way. A miss that finds
-no candidate waits and tries again. A dirty or accumulating victim is written
-back (``TR_WRITEBACK`` with op 0) and a clean one is dropped without a record.
+no candidate waits and tries again, with no record. Once it has waited 64
+cycles it raises a hold on its cache set (counted in ``set_hold``), and the
+arbiter grants no request to that set until the miss has its way. A Dirty or
+Accumulating victim is written back (``TR_WRITEBACK`` with op 0) and a Clean
+one is dropped without a record.
+
+Victims are predictable from these rules when requests are sent one at a
+time. When a lock, fill, fold or writeback of the set is in flight near the
+choice, the victim may be any way that the rules allow at some cycle of that
+interval.
 
 Flush
 -----
@@ -727,7 +844,9 @@ FLUSH carries a byte length in data[63:0]. It covers every line that overlaps
 [addr, addr+len), clipped at the top of the pool. A length of zero covers no
 line. A FLUSH with PA[51:41] not zero gets ``ST_DECODE_ERR``. FLUSH has no
 extent check, and its mask, etype and poison are ignored. A host has at most
-one FLUSH in progress, and its next FLUSH waits in the port.
+one FLUSH in progress. Its next FLUSH waits in the port's ingress register,
+holding the host's later requests, until the earlier FLUSH's response is
+valid.
 
 The FLUSH completes once these all hold, in both slices:
 
