@@ -841,37 +841,82 @@ Flush
 -----
 
 FLUSH carries a byte length in data[63:0]. It covers every line that overlaps
-[addr, addr+len), clipped at the top of the pool. A length of zero covers no
-line. A FLUSH with PA[51:41] not zero gets ``ST_DECODE_ERR``. FLUSH has no
-extent check, and its mask, etype and poison are ignored. A host has at most
-one FLUSH in progress. Its next FLUSH waits in the port's ingress register,
-holding the host's later requests, until the earlier FLUSH's response is
-valid.
+[addr, addr+len), clipped at the top of the pool. The end is computed without
+overflow, so a length that reaches past 2^41 or past 2^64 covers every line
+from addr to the top of the pool. A length of zero covers no line. A FLUSH
+with PA[51:41] not zero gets ``ST_DECODE_ERR``. FLUSH has no extent check,
+and its mask, etype and poison are ignored. A host has at most one FLUSH in
+progress. Its next FLUSH waits in the port's ingress register, holding the
+host's later requests, until the earlier FLUSH's response is valid.
 
 The FLUSH completes once these all hold, in both slices:
 
 - Every posted op of the same host accepted before the FLUSH has entered its
   line (whatever its address).
-- Every line in range that is dirty, accumulating or being folded when the
-  walk reaches it has been folded if needed and written to memory, and the
-  write response has returned. The line stays cached and clean.
-- Every in-range line that was being evicted, and every writeback that was in
-  flight when the walk ended, has its write response.
+- Every line in range that is Dirty, Accumulating or Folding when the walk
+  reaches it has been folded if needed and written to memory, and the write
+  response has returned. The line stays cached and is Clean.
+- Every in-range line that was being evicted, and every writeback of the
+  slice that was in flight when the walk ended, has its write response. These
+  are evictions, walk writebacks of any FLUSH and poison rewrites, of any
+  line. WRITE misses are not waited for.
+
+In each slice the walk starts only after the first condition holds there, so
+every in-range line that those posted ops reached is written by the walk or
+by an eviction that the FLUSH waits for. Non-posted requests of the host and
+requests of other hosts are not waited for (see Ordering).
+
+The walk reads the cache tags, not the range, so its time does not depend on
+the length. It visits the sets in order from set 0, and in each set it offers
+the writebacks of the in-range ways that are Dirty, Accumulating or Folding,
+lowest way first. A set with nothing to write back takes one cycle, so a walk
+that writes nothing takes 33 cycles (9 with 64 lines). An in-range Evicting
+way holds the walk on its set until its eviction slot has issued. One walk
+runs at a time in a slice, and the FLUSHes of other hosts wait for the walker
+in round-robin order. Walk writebacks and FLUSH completions get at least one
+of every eight issue cycles that no read return takes.
 
 The response has ``ST_MEM_ERR`` if a write that the FLUSH waits for is
 answered with SLVERR or DECERR while it waits, on either attempt, else
 ``ST_OK``. A failed attempt answered before the FLUSH began to wait for that
-write does not count. When a FLUSH writeback
-fails and its line is still cached, the cached copy becomes dirty again,
-without poison, because it is the only good copy. It is written back again by
-its eviction or by a later FLUSH. Memory meanwhile holds the line poisoned by
-the reissue. Its flags are the OR of
-the sticky flags of the lines that its walk wrote back, which are cleared.
-Lines written back by an eviction give their flags to FFLAGS, not to the
-FLUSH. Each slice's half emits a ``TR_FLUSH`` record, and the response is the
-join of the two. Its status is the first of ``ST_DECODE_ERR``,
-``ST_REQUEST_ERR``, ``ST_ACCESS_ERR``, ``ST_MEM_ERR`` and ``ST_OK`` that
-either half has, and its flags and poison are the OR of both halves.
+write does not count. The FLUSH waits for its own walk writebacks from the
+issue of their slots, so a failure of either attempt of one of them counts,
+and it waits for the reissue's write response. It begins to wait for the
+other writebacks at the end of its walk, which the ports do not show. A
+failed attempt of another writeback of the slice answered while the FLUSH is
+outstanding may or may not give ``ST_MEM_ERR``, and one answered before the
+FLUSH was accepted never does.
+
+When a FLUSH writeback fails, its line is still cached, because a Clean line
+being written back is never chosen as a victim. If the line is still Clean,
+it becomes Dirty again with its poison bit unchanged, because it is the only
+good copy. No trace record shows this. It is written back again by its
+eviction or by a later FLUSH. Memory meanwhile holds the line poisoned by the
+reissue.
+
+The FLUSH's flags are the OR of the sticky flags of the lines that its walk
+wrote back, which are cleared, and they stay with the FLUSH when a writeback
+fails. Lines written back by an eviction give their flags to FFLAGS, not to
+the FLUSH. When the walks of two FLUSHes cover one line, its flags go to the
+one whose walk wrote it, and the other walk finds it Clean unless it was
+written again in between. The later walk ends after the earlier one, so that
+FLUSH also waits for the earlier walk's writeback if it is still in flight.
+
+Each slice's half emits a ``TR_FLUSH`` record, and the response is the join
+of the two. Its status is the first of ``ST_DECODE_ERR``, ``ST_REQUEST_ERR``,
+``ST_ACCESS_ERR``, ``ST_MEM_ERR`` and ``ST_OK`` that either half has, and its
+flags and poison are the OR of both halves. A half can only have ``ST_OK``,
+``ST_MEM_ERR`` or ``ST_DECODE_ERR``, and its poison is always 0, so a FLUSH
+response has poison 0.
+
+Each half counts as a request of its slice. It is counted in ``request`` and
+takes a ``seq``. A FLUSH with PA[51:41] not zero has the decode error in both
+halves, so it is counted in ``decode_err`` of both slices and reported to
+ERR_LOG by both. A half's ``TR_FLUSH`` record carries the FLUSH's host, tag,
+op and etype, line PA[40:6] of addr, the half's ``seq``, status and flags,
+and miss and poison 0. It appears after the ``TR_WRITEBACK`` records of the
+half's walk and after their write responses, and before the joined response
+is valid.
 
 AXI4 manager
 ------------
