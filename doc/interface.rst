@@ -66,7 +66,7 @@ the least significant end (``host_req[3]`` is host 3's request).
      - [1:0] and lam_axi_* [1:0]
      - AXI4 manager of slice 0 (index 0) and slice 1 (index 1), valid/ready
        per channel, payloads ``lam_axi_ax_t``, ``lam_axi_w_t``,
-       ``lam_axi_b_t``, ``lam_axi_r_t``
+       ``lam_axi_b_t``, ``lam_axi_r_t`` (see AXI4 manager)
    * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
      - in
      - 1 each
@@ -111,13 +111,18 @@ valid outputs, ``host_req_ready``, ``apb_pready``, ``axi_rready``,
 (every host denied, atomics disabled), which takes one cycle per RAM word. No
 host request and no APB access is accepted until the clear is done:
 ``host_req_ready`` rises, and an APB access in progress completes, between
-2,048 and 2,064 cycles after ``rst_n`` is released. An access presented in the
-first cycle after that is accepted normally.
+2,048 and 2,064 cycles after ``rst_n`` is released, counted from the first
+rising edge of ``clk`` with ``rst_n`` high. An access presented in the first
+cycle after that is accepted normally.
 
 A reset in mid-traffic drops the requests in flight without a response and
 the outstanding AXI transactions without waiting for them. The host link logic
 and the memory must be reset together with the engine, as AXI requires of
-both ends. Registers return to the reset values in the register map.
+both ends. Registers return to the reset values in the register map. The
+cached lines, with their accumulators and sticky flags, are lost, and a slot
+in the pipeline at the reset emits no trace record. What memory holds after
+the reset is up to the memory. If it keeps its contents, a line with a write
+outstanding at the reset may hold its old or its new data and poison.
 
 Terms
 -----
@@ -947,14 +952,36 @@ and the interleave keeps their lines disjoint.
    * - RUSER
      - Poison of the line in memory
    * - RREADY, BREADY
-     - Held high out of reset
+     - Low in reset, high from the third clock edge after ``rst_n`` is
+       released
+
+The payloads are packed structs, the first field most significant. There
+are no AxPROT, AxCACHE, AxLOCK, AxQOS, AxREGION, AxUSER or BUSER fields, and
+memory is to take their AXI defaults.
+
+.. list-table:: AXI payloads
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Struct
+     - Fields
+   * - ``lam_axi_ax_t`` (60 bits), AW and AR
+     - id [59:54], addr [53:13], len [12:5], size [4:2], burst [1:0]
+   * - ``lam_axi_w_t`` (578 bits)
+     - data [577:66], strb [65:2], last [1], user [0]
+   * - ``lam_axi_b_t`` (8 bits)
+     - id [7:2], resp [1:0]
+   * - ``lam_axi_r_t`` (522 bits)
+     - id [521:516], data [515:4], resp [3:2], last [1], user [0]
 
 The manager guarantees:
 
 - At most 64 reads and 34 writes outstanding, each with its own ID.
-- At most 32 of those writes are WRITE misses or poison rewrites, which hold
-  their line's lock. The other two write slots are kept for eviction and
-  FLUSH walk writebacks, which hold no lock.
+- A WRITE miss or poison rewrite, which holds its line's lock, takes a write
+  slot only while more than two are free, so at most 32 of them are
+  outstanding. Eviction and FLUSH walk writebacks, which hold no lock, take
+  any free slot, so all 34 writes can be writebacks. A reissue keeps the
+  slot and AWID of the write it repeats.
 - Accesses to one line reach memory in the order in which the manager
   reserved their slots. An AW is sent only when no earlier write or read of
   its line is outstanding, and an AR only when no earlier write of its line is
@@ -975,7 +1002,10 @@ It assumes of memory:
 - Every R and B carries the ID of a read or write that is outstanding. A
   response with any other ID is a protocol error. The manager accepts it and
   drops it without effect, unless its ID belongs to an AR or AW that is
-  still waiting for its handshake.
+  still waiting for its handshake. That is the ID of the AR or AW being
+  presented, or of the next one, which the manager has already chosen. Such
+  a response is taken as the response of that read or write, and the
+  outcome is not specified.
 
 Registers
 ---------
