@@ -1012,8 +1012,12 @@ Registers
 
 APB4 subordinate, 32-bit registers at the byte offsets below. Accesses
 complete with no wait state, except the extent window. An access to an offset
-not in the table completes with ``apb_pslverr`` high, reads 0 and writes
-nothing. Writes to read-only registers are ignored without error.
+not in the table, or with ``apb_paddr[1:0]`` not zero, completes with
+``apb_pslverr`` high, reads 0 and writes nothing. Writes to read-only
+registers and words are ignored without error. Bits not listed for a
+register read 0 and are ignored on write. A register write takes effect at
+the end of the access's setup cycle (``apb_psel`` high, ``apb_penable``
+low), and a read returns the value in that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1036,8 +1040,8 @@ nothing. Writes to read-only registers are ignored without error.
    * - 0x0008
      - STATUS
      - RO
-     - [0] extent table clear done, [8] slice 0 contained, [9] slice 1
-       contained
+     - [0] extent table clear done (reads 1, because no access completes
+       before the clear), [8] slice 0 contained, [9] slice 1 contained
    * - 0x0010
      - IRQ_STATUS
      - W1C
@@ -1057,7 +1061,7 @@ nothing. Writes to read-only registers are ignored without error.
      - As FFLAGS0, for slice 1
    * - 0x0100 + 16c
      - ERR_LOG c
-     - 
+     - RW, RO
      - Error record of class c, four words, below
    * - 0x0200 + 0x80s + 4i
      - COUNTER s, i
@@ -1084,46 +1088,80 @@ c    Class               Reported for
 ===  ==================  ================================================
 
 Each ERR_LOG record keeps the first error of its class since it was last
-cleared. If both slices report one in the same cycle, slice 0's is kept.
+cleared. A slice reports at most one error of each class per cycle. If both
+slices report one in the same cycle, slice 0's is kept. A record does not
+change while VALID reads 1, so its words can be read in any order. After a
+clear, HOST and ADDR keep the old record until the next error of the class.
 
-===========  ==============  ==========================================
-Offset       Word            Contents
-===========  ==============  ==========================================
-+0x0         VALID           [0] valid. Writing 1 to [0] clears the record
-+0x4         HOST            [2:0] host
-+0x8         ADDR_LO         addr[31:0]
-+0xC         ADDR_HI         [19:0] addr[51:32]
-===========  ==============  ==========================================
+===========  ======  ==============  =====================================
+Offset       Access  Word            Contents
+===========  ======  ==============  =====================================
++0x0         RW      VALID           [0] valid. Writing 1 to [0] clears
+                                     the record
++0x4         RO      HOST            [2:0] host
++0x8         RO      ADDR_LO         addr[31:0]
++0xC         RO      ADDR_HI         [19:0] addr[51:32]
+===========  ======  ==============  =====================================
 
 For request errors the address is the request's full PA. For memory and ECC
 errors it is the line address << 6. The host is the requester's for classes 0
 to 4, and not specified for classes 5 to 7.
 
+An error of a request is in IRQ_STATUS, its ERR_LOG record and ``irq`` no
+later than the cycle in which the request's response is valid at its port. A
+failed writeback attempt, which has no response, is there from the fourth
+cycle after its B. An eviction's sticky flags are in FFLAGS from the cycle
+after its ``TR_WRITEBACK`` record. When a register write meets an update
+from the block in the same cycle, the outcome is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - In one cycle
+     - Outcome
+   * - IRQ_STATUS bit c written 1, and a new error of class c
+     - The bit stays set
+   * - FFLAGS s bit written 1, and an eviction's flag with that bit
+     - The bit stays set
+   * - ERR_LOG c VALID written 1, and a new error of class c
+     - The new error is recorded and VALID stays 1
+   * - A counter written, and its event
+     - The written value. The event is not counted
+
 Each slice has 17 counters, one per field of ``lam_slice_evt_t`` in
 declaration order, at 4-byte steps from 0x200 + 0x80s. Offsets 0x244 to
 0x27F and 0x2C4 to 0x2FF are unmapped. A counter is 32 bits, wraps, and is
-set by a write. Counts are exact once the block is idle. A read during
-traffic may miss the events of the last two cycles.
+set by a write. An event reaches its counter at most three cycles after it
+happens, so a read during traffic may miss the latest events. A read whose
+setup cycle is four or more cycles after the block became idle (see Terms)
+is exact.
 
 ===  ===================  ==============================================
 i    Counter              Counts
 ===  ===================  ==============================================
-0    ``request``          Requests and FLUSH halves taken in by the slice
-1    ``decode_err``       ``ST_DECODE_ERR`` responses
+0    ``request``          Requests and FLUSH halves taken in by the slice,
+                          intake errors included
+1    ``decode_err``       ``ST_DECODE_ERR`` requests and FLUSH halves
 2    ``access_err``       ``ST_ACCESS_ERR`` responses
 3    ``request_err``      ``ST_REQUEST_ERR`` responses
-4    ``hit``              ``TR_OP`` records with no intake error, miss 0
+4    ``hit``              ``TR_OP`` records with no intake error, miss 0.
+                          A waiter served from the line that a fill
+                          installed is a hit
 5    ``miss``             ``TR_OP`` records with miss 1
-6    ``eviction``         Lines chosen as victims (clean ones too)
-7    ``writeback``        ``TR_WRITEBACK`` and ``TR_POISON_WB`` records
+6    ``eviction``         Victims that held a line, Clean ones too. Taking
+                          an Invalid way is not counted
+7    ``writeback``        ``TR_WRITEBACK`` and ``TR_POISON_WB`` records.
+                          Reissues are not counted
 8    ``fold``             ``TR_FOLD`` records and fold-and-writeback slots
 9    ``lock_full``        Cycles in which intake waits for a lock way
-10   ``set_hold``         Cache set holds raised
-11   ``ecc_corr``         Single-bit ECC errors
-12   ``ecc_uncorr``       Double-bit ECC errors
+10   ``set_hold``         Cache set holds raised (see Cache replacement)
+11   ``ecc_corr``         Slots that found single-bit ECC errors only
+12   ``ecc_uncorr``       Slots that found a double-bit ECC error
 13   ``mem_read_err``     Read returns with SLVERR or DECERR
 14   ``mem_write_err``    WRITE misses with SLVERR or DECERR
-15   ``writeback_err``    Writeback attempts with SLVERR or DECERR
+15   ``writeback_err``    Writeback attempts with SLVERR or DECERR, first
+                          attempts and reissues
 16   ``contained``        Entries into containment (0 or 1)
 ===  ===================  ==============================================
 
@@ -1131,9 +1169,24 @@ The extent window reads and writes one 32-bit word per extent. Bits [31:9]
 read 0 and are ignored on write. After reset all extents read 0 (no host,
 atomics disabled). A read takes between 1 and 8 wait states, until the slice
 0 RAM copy is read. A write holds ``apb_pready`` low until the update takes
-effect: new requests to the extent are held, the requests to it already
-taken in by the slices finish, and both RAM copies are then written. See
-Ordering for what requests see.
+effect, in these steps:
+
+#. The arbiters stop granting requests whose address is in the extent. A
+   FLUSH is held by its base address only, so one whose range merely covers
+   the extent is not held. A held request holds the later requests of its
+   host to that slice.
+#. Once no granted request of the extent waits to be taken in, each slice
+   notes every request it has taken in, of any extent and any host, whose own
+   trace record (``TR_OP``, or ``TR_FLUSH`` for a FLUSH half) has not yet
+   appeared.
+#. When all of those records have appeared, both RAM copies are written and
+   the access completes.
+
+The write does not wait for responses to be taken by the hosts, nor for the
+write response of a WRITE miss, whose record comes with its data. It does
+wait for misses that are waiting for memory and for FLUSHes in progress,
+which have their record at completion, so no bound on its wait states is
+given. See Ordering for what requests see.
 
 Commit trace
 ------------
