@@ -1220,7 +1220,8 @@ Each slice emits one record per data-pipeline slot, at most one per cycle.
      - PA[40:6]
    * - ``seq``
      - [25:10]
-     - Intake sequence number of the slice, +1 per request taken in, wraps
+     - Intake sequence number of the slice, +1 per request taken in, wraps.
+       The first request taken in after reset has 0
    * - ``status``
      - [9:7]
      - ``lam_status_e``
@@ -1246,28 +1247,33 @@ Each slice emits one record per data-pipeline slot, at most one per cycle.
      - Each accepted request except FLUSH, once, at its slot
      - All from the request and its response. For a WRITE miss the record
        appears when the data is sent to memory, and its status is the intake
-       status (the response may still get ``ST_MEM_ERR``)
+       status (the response may still get ``ST_MEM_ERR``). An intake error
+       has miss 0
    * - ``TR_FOLD`` (1)
      - A fold slot ahead of a request that needs it
      - line, etype, poison, and the flags of the fold. host, tag, op, seq,
-       status and miss are zero
+       status and miss are zero. Poison is 1 only when the fold found a
+       double-bit ECC error, and the fold is then not made (flags 0)
    * - ``TR_WRITEBACK`` (2)
      - Eviction of a dirty or accumulating line, and FLUSH walk writebacks.
        A fold-and-writeback slot emits only this record
      - line, miss 1, poison = WUSER, flags = the sticky flags leaving the line
        (including its fold's). host, tag and op are the FLUSH's for a walk
-       writeback, else zero (op 0 marks an eviction)
+       writeback, else zero (op 0 marks an eviction). etype, seq and status
+       are zero
    * - ``TR_FLUSH`` (3)
      - Each slice's half of a FLUSH, whatever its status
      - The FLUSH's fields, that half's status and flags
    * - ``TR_POISON_WB`` (4)
      - The poison rewrite after a READ miss error
-     - host, tag and line of the READ, miss 1, poison 1
+     - host, tag and line of the READ, miss 1, poison 1. op, etype, seq,
+       status and flags are zero
 
 A clean victim is dropped without a record. A request's ``TR_OP`` record
 appears on the trace port no later than the cycle in which its response is
-valid at the host port. Records of one slice are in issue order, and the two
-slices are not ordered against each other.
+valid at the host port. Records of one slice are in the order in which
+their slots issued, and the two slices are not ordered against each other.
+A writeback reissue and a miss that waits for a victim have no record.
 
 A checker replays each slice's records in order on a model of the lines and
 of memory:
@@ -1279,7 +1285,9 @@ of memory:
   record when the response arrives.
 - ``TR_FOLD`` marks where the accumulator is rounded.
 - ``TR_WRITEBACK`` and ``TR_POISON_WB`` mark when memory receives the line's
-  value and poison. A writeback of an accumulating line folds it first.
+  value and poison. A writeback of an accumulating line folds it first. If
+  that write is answered with an error, the reissue gives memory the same
+  data with poison 1, unless it fails too.
 - A line that is dirty in the model must have been written back before a
   record with miss 1 reads it again.
 
