@@ -151,7 +151,12 @@ ports show.
        slot per cycle, and each slot emits one trace record nine cycles after
        it issues, so the trace shows the slots in issue order. A request's
        own slot emits its ``TR_OP`` record. Folds, writebacks, poison
-       rewrites and FLUSH completions have slots of their own
+       rewrites and FLUSH completions have slots of their own. The eviction or
+       walk writeback of an Accumulating line folds and writes it in one
+       slot, the fold-and-writeback slot
+   * - Trace records
+     - ``TR_OP``, ``TR_FOLD``, ``TR_WRITEBACK``, ``TR_FLUSH`` and
+       ``TR_POISON_WB``, see Commit trace
    * - Lock entry, owner, waiter
      - A line with requests taken in and not finished has a lock entry in its
        slice. The first request taken in for a line without an entry becomes
@@ -472,9 +477,10 @@ that gives a tiny result is always exact, so uf comes only from narrowing in
 the fold. dz is never raised. The flags of an op are the OR over the elements
 it computed.
 
-FETCH_MIN and FETCH_MAX on F32 and F64 are IEEE 754-2019 minimum and maximum:
-a NaN operand gives the canonical NaN, -0 is below +0, an sNaN raises nv, and
-no other flag is raised.
+FETCH_MIN and FETCH_MAX on F32 and F64 are IEEE 754-2019 minimum and maximum.
+The stored value and the request's operand are both operands: a NaN in
+either gives the canonical NaN, -0 is below +0, an sNaN in either raises nv,
+and no other flag is raised.
 
 Accumulation
 ~~~~~~~~~~~~
@@ -531,7 +537,7 @@ memory:
 - A FLUSH returns the OR of the sticky flags of the lines its walk wrote back
   and clears them.
 - When a line is evicted with sticky flags still set, they are ORed into its
-  slice's FFLAGS register.
+  slice's FFLAGS register. This includes a Clean line that is dropped.
 
 Poison and errors
 -----------------
@@ -625,7 +631,9 @@ or the mask has two flipped bits, and every slot but an eviction writes the
 entry back re-encoded, so each corruption is counted once. A slot that takes
 the line by forwarding from a slot fewer than seven cycles ahead of it, and a
 fill, do not read the RAM, and their write replaces the corruption without an
-event.
+event. An eviction or walk writeback that finds a double-bit error writes the
+line to memory with WUSER 1, without a fold, and carries the line's sticky
+flags as usual.
 
 Ordering
 --------
@@ -775,7 +783,9 @@ Cache replacement
 Each slice caches lines in a set-associative cache of 8 ways. A 256-line slice
 has 32 sets and a 64-line slice has 8, and the set of a line is PA[11:7] or
 PA[9:7]. READ and WRITE misses do not allocate a way. An atomic or posted op
-that misses allocates one when the slice chooses its victim. Each way is in
+that misses allocates one when the slice chooses its victim. A way has room
+for the line's accumulator, so it holds 128 bytes for a 64-byte line. Each
+way is in
 one of the states below. A state changes when the slot that changes it
 issues, nine cycles before that slot's record is on the trace port.
 
