@@ -127,8 +127,8 @@ outstanding at the reset may hold its old or its new data and poison.
 Terms
 -----
 
-A few terms name what happens inside a slice. Each is tied below to what the
-ports show.
+A few terms name what happens inside a slice. The table ties each to what
+the ports show.
 
 .. list-table::
    :header-rows: 1
@@ -656,8 +656,8 @@ Ordering
        enters the line's value or accumulator, and its response is sent after
        that, so a request of any host accepted after the posted op's response
        has been transferred sees it
-   * - Accumulating line, then a READ, WRITE, fetching op, posted op of
-       another type or eviction
+   * - Accumulating line, then any request other than a FADD_P of its
+       format, or its eviction or walk writeback
      - A fold is made first (a ``TR_FOLD`` record, or the writeback record
        of a fold-and-writeback slot)
    * - WRITE miss, then a later request to the line
