@@ -741,11 +741,12 @@ register). A host that stops taking responses can therefore have up to 102
 accepted and unanswered requests for one slice.
 
 ``host_req_ready[h]`` comes from flops and does not depend on the presented
-request. It is high while the port's ingress register is empty, and
-otherwise only in a cycle in which the request in that register moves on to
-the queue of its slice (PA[6]). The request moves on once its tag is not
-outstanding and that queue has room. A FLUSH needs room in both queues and
-also waits until the host's earlier FLUSH has its response valid at the port.
+request. After the reset clear it is high while the port's ingress register
+is empty, and otherwise only in a cycle in which the request in that register
+moves on to the queue of its slice (PA[6]). The request moves on once its tag
+is not outstanding and that queue has room. A FLUSH needs room in both queues
+and also waits until the host's earlier FLUSH has its response valid at the
+port.
 
 Each slice's arbiter grants at most one queue head per cycle, in round-robin
 order over the hosts, and heads that have waited 16 cycles go before the
