@@ -142,7 +142,7 @@ the ports show.
        sequence number (``seq`` in the trace), so intake order is ``seq``
        order. Each slice takes in its own half of a FLUSH. A request that
        has been accepted but not taken in waits in its port (see Flow
-       control)
+       control) or in the register that holds the arbiter's grant
    * - Intake error
      - ``ST_DECODE_ERR``, ``ST_REQUEST_ERR`` or ``ST_ACCESS_ERR``, found at
        intake
