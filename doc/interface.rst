@@ -66,7 +66,7 @@ the least significant end (``host_req[3]`` is host 3's request).
      - [1:0] and lam_axi_* [1:0]
      - AXI4 manager of slice 0 (index 0) and slice 1 (index 1), valid/ready
        per channel, payloads ``lam_axi_ax_t``, ``lam_axi_w_t``,
-       ``lam_axi_b_t``, ``lam_axi_r_t``
+       ``lam_axi_b_t``, ``lam_axi_r_t`` (see AXI4 manager)
    * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
      - in
      - 1 each
@@ -111,13 +111,77 @@ valid outputs, ``host_req_ready``, ``apb_pready``, ``axi_rready``,
 (every host denied, atomics disabled), which takes one cycle per RAM word. No
 host request and no APB access is accepted until the clear is done:
 ``host_req_ready`` rises, and an APB access in progress completes, between
-2,048 and 2,064 cycles after ``rst_n`` is released. An access presented in the
-first cycle after that is accepted normally.
+2,048 and 2,064 cycles after ``rst_n`` is released, counted from the first
+rising edge of ``clk`` with ``rst_n`` high. An access presented in the first
+cycle after that is accepted normally.
 
 A reset in mid-traffic drops the requests in flight without a response and
 the outstanding AXI transactions without waiting for them. The host link logic
 and the memory must be reset together with the engine, as AXI requires of
-both ends. Registers return to the reset values in the register map.
+both ends. Registers return to the reset values in the register map. The
+cached lines, with their accumulators and sticky flags, are lost, and a slot
+in the pipeline at the reset emits no trace record. What memory holds after
+the reset is up to the memory. If it keeps its contents, a line with a write
+outstanding at the reset may hold its old or its new data and poison.
+
+Terms
+-----
+
+A few terms name what happens inside a slice. The table ties each to what
+the ports show.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Term
+     - Meaning
+   * - Intake, taken in
+     - A request is taken in when its slice's arbiter hands it to the slice.
+       It then holds a request-buffer entry and gets the slice's next
+       sequence number (``seq`` in the trace), so intake order is ``seq``
+       order. Each slice takes in its own half of a FLUSH. A request that
+       has been accepted but not taken in waits in its port (see Flow
+       control) or in the register that holds the arbiter's grant
+   * - Intake error
+     - ``ST_DECODE_ERR``, ``ST_REQUEST_ERR`` or ``ST_ACCESS_ERR``, found at
+       intake
+   * - Slot
+     - One pass through the slice's data pipeline. A slice issues at most one
+       slot per cycle, and each slot emits one trace record nine cycles after
+       it issues, so the trace shows the slots in issue order. A request's
+       own slot emits its ``TR_OP`` record. Folds, writebacks, poison
+       rewrites and FLUSH completions have slots of their own. The eviction or
+       walk writeback of an Accumulating line folds and writes it in one
+       slot, the fold-and-writeback slot
+   * - Trace records
+     - ``TR_OP``, ``TR_FOLD``, ``TR_WRITEBACK``, ``TR_FLUSH`` and
+       ``TR_POISON_WB``, see Commit trace
+   * - Lock entry, owner, waiter
+     - A line with requests taken in and not finished has a lock entry in its
+       slice. The first request taken in for a line without an entry becomes
+       its owner, and later ones become waiters in intake order. Intake-error
+       requests and FLUSH take no lock entry
+   * - Lock grant
+     - The owner passes the lock to the next waiter when its own slot issues.
+       A WRITE miss passes it at its write response, and a READ miss
+       answered with an error at the poison rewrite's write response. The
+       entry is freed when the lock is passed with no waiter. Lock-grant
+       order is intake order
+   * - Locked line
+     - A cached line that has a lock entry
+   * - Line states
+     - Invalid, Filling, Clean, Dirty, Accumulating, Folding and Evicting,
+       defined under Cache replacement
+   * - Walk
+     - A FLUSH's pass over its slice's cache tags, see Flush
+   * - Sticky flags
+     - The five FP flags kept with each cached line, see Sticky flags
+   * - Build options
+     - LAM_COMBINE, LAM_HALF, LAM_ECC and LAM_CAS128, see Build options
+   * - Idle
+     - No request accepted at a host port and not yet answered there, no AXI
+       transaction outstanding and no APB access in progress
 
 Host requests and responses
 ---------------------------
@@ -210,16 +274,21 @@ extent is PA[40:28].
      - 4
      - The request's own memory access got SLVERR or DECERR
 
-The checks are made in the order decode, request, access, and the first
-failing one gives the status. A request with any error status has no effect on the cache,
-memory or sticky flags, and its response has data, poison, match and flags
-zero. Codes 5 to 7 are never returned.
+The checks are made at intake in the order decode, request, access, and the
+first failing one gives the status. These three are the intake errors. A
+request with an intake error takes no lock, has no effect on the cache, memory
+or sticky flags, and its response has data, poison, match and flags zero.
+``ST_MEM_ERR`` is not an intake error. A request answered with it was ordered
+and executed like any other, and its response is given under Poison and
+errors. Codes 5 to 7 are never returned.
 
-A host may have many requests outstanding, each with a tag. A request whose
-tag equals that of an outstanding request of the same host is not rejected.
-It is held in the port, and requests behind it from that host wait, until the
-earlier response has been transferred on the response channel. Responses are
-matched by tag. The hit path takes 15 cycles: a request accepted in cycle 0
+A host may have many requests outstanding, each with a tag. A tag is
+outstanding from the cycle its request leaves the port's ingress register
+(see Flow control) until its response is transferred. A request whose tag is
+outstanding is not rejected. It is accepted and held in the ingress register,
+so ``host_req_ready`` stays low and the host's later requests wait, until the
+cycle after the earlier response has been transferred. Responses are matched
+by tag. The hit path takes 15 cycles: a request accepted in cycle 0
 to a cached line with no other traffic has its response valid in cycle 15.
 
 Operations
@@ -379,7 +448,8 @@ compares and stores 16 bytes.
      - OR of the sticky flags of the lines it wrote, see Flush
 
 The response's poison bit is set for a READ, fetching op or posted op whose
-line is poisoned, and is 0 for WRITE and for error statuses. The compare
+line is poisoned, and is 0 for WRITE, FLUSH and intake errors. The request's
+poison bit is used only by WRITE. READ and FLUSH ignore it. The compare
 of CAS is bitwise, so for F32 and F64 +0 and -0 differ and a NaN
 can match. Integer ops raise no flags. Only FETCH_FADD, FETCH_MIN.F*,
 FETCH_MAX.F*, FADD_P and the fold raise flags.
@@ -407,9 +477,10 @@ that gives a tiny result is always exact, so uf comes only from narrowing in
 the fold. dz is never raised. The flags of an op are the OR over the elements
 it computed.
 
-FETCH_MIN and FETCH_MAX on F32 and F64 are IEEE 754-2019 minimum and maximum:
-a NaN operand gives the canonical NaN, -0 is below +0, an sNaN raises nv, and
-no other flag is raised.
+FETCH_MIN and FETCH_MAX on F32 and F64 are IEEE 754-2019 minimum and maximum.
+The stored value and the request's operand are both operands: a NaN in
+either gives the canonical NaN, -0 is below +0, an sNaN in either raises nv,
+and no other flag is raised.
 
 Accumulation
 ~~~~~~~~~~~~
@@ -438,9 +509,15 @@ The fold rounds each touched element once from the accumulator to the storage
 format, with RNE and the of, uf, nx and nv flags of any narrowing. A NaN
 becomes the storage format's canonical NaN. Untouched elements are returned unchanged
 and raise no flags. The fold's flags are ORed into the line's sticky flags,
-and the line is then a plain line. A fold happens before any READ, WRITE,
-fetching op, posted op of another type, or writeback of an accumulating line.
-Posted FADD_P of the same format continues to accumulate.
+and the line is then a plain line. A fold happens before every request to an
+accumulating line except a FADD_P of the line's data format, and before its
+writeback. FADD_P.F64, FADD_P of one of the other two widened formats (F16 on
+a BF16 line, for example), integer posted ops, READ, WRITE and fetching ops
+therefore fold first. FADD_P of the same format continues to accumulate. The
+mask plays no part. A FADD_P with an all-zero mask makes a plain line
+accumulating with no element touched, and the later fold (a ``TR_FOLD`` record
+with flags 0) changes no bits. A request with an all-zero mask that is not a FADD_P of
+the line's format folds the line like any other.
 
 FP64 posted adds and all integer posted ops are never widened: they update the
 plain line and FP64 rounds at each add. FETCH_FADD never accumulates. Without
@@ -460,7 +537,7 @@ memory:
 - A FLUSH returns the OR of the sticky flags of the lines its walk wrote back
   and clears them.
 - When a line is evicted with sticky flags still set, they are ORed into its
-  slice's FFLAGS register.
+  slice's FFLAGS register. This includes a Clean line that is dropped.
 
 Poison and errors
 -----------------
@@ -481,10 +558,11 @@ gives each error and what is seen afterwards.
      - Its status, everything else zero
      - None. Logged and counted
    * - Fill (atomic or posted miss) answered SLVERR or DECERR
-     - ``ST_MEM_ERR``, poison 1, no update, match 0
-     - Line cached and poisoned. Each waiter meets it: READ returns poison,
-       atomics and posted ops complete ``ST_OK`` with poison and no update.
-       Its eviction writes it with WUSER 1 and full strobes
+     - ``ST_MEM_ERR``, poison 1, no update, match 0, flags 0
+     - Line cached Dirty and poisoned. Each waiter meets it: READ returns
+       poison, atomics and posted ops complete ``ST_OK`` with poison, no
+       update, match 0 and flags 0, and a WRITE follows the WRITE rows below.
+       Its eviction or a FLUSH walk writes it with WUSER 1 and full strobes
    * - READ miss answered SLVERR or DECERR
      - ``ST_MEM_ERR``, poison 1
      - The line is rewritten to memory with full strobes and WUSER 1
@@ -492,10 +570,12 @@ gives each error and what is seen afterwards.
        so waiters read a poisoned line with ``ST_OK``
    * - Read returns RUSER 1 with OKAY
      - ``ST_OK``, poison 1 (for a fill, no update)
-     - A fill installs the line poisoned
+     - A fill installs the line Dirty and poisoned, as for a fill error
    * - WRITE with poison set
      - ``ST_OK``
-     - Bytes stored, line poisoned (hit), or WUSER 1 (miss)
+     - Bytes stored, line poisoned (hit), or WUSER 1 (miss). With an all-zero
+       mask too, so a miss then sends WSTRB 0 with WUSER 1 and memory
+       poisons the line without changing a byte
    * - WRITE, mask not all ones, poison clear, to a poisoned line
      - ``ST_OK``
      - Bytes stored, line stays poisoned. On a miss the memory ORs WUSER into
@@ -509,27 +589,51 @@ gives each error and what is seen afterwards.
    * - Writeback (eviction, flush or poison rewrite) answered SLVERR or
        DECERR
      - None of its own. A FLUSH waiting for it gets ``ST_MEM_ERR``
-     - The write is issued once more with the same data, full strobes and
-       WUSER 1, and reads of the line stay held until it completes. Logged,
-       counted, interrupt
+     - The write is issued once more with the same AWID and data, full
+       strobes and WUSER 1, and reads of the line stay held until it
+       completes. The reissue has no trace record. Each failed attempt is
+       logged, counted and raises the interrupt
    * - That reissue also answered SLVERR or DECERR
      - As above
      - The slice enters containment until reset: each read return
-       transferred on its R channel in a later cycle is treated as poisoned
-       (as if RUSER were 1). STATUS shows it
+       transferred on its R channel in a cycle after that B is treated as
+       poisoned (as if RUSER were 1). STATUS shows it from the third cycle
+       after that B
    * - Single-bit ECC error in the cache (LAM_ECC)
      - Not visible
      - Corrected, the corrected line written back to the cache. Logged as
        ``ERR_ECC_CORR`` and counted
    * - Double-bit ECC error in the cache (LAM_ECC)
      - As for a poisoned line
-     - Line poisoned and made dirty, an accumulating line becomes plain.
-       Logged as ``ERR_ECC_UNCORR`` and counted
+     - Line poisoned and made Dirty. An accumulating line becomes plain
+       without a fold and keeps its sticky flags. A full-mask WRITE that
+       finds the error stores its own line and poison instead. Logged as
+       ``ERR_ECC_UNCORR`` and counted
 
 A poisoned line never accumulates, and posted ops to it change nothing,
 including its sticky flags. A fetching op on a poisoned line returns its
-sticky flags and clears them like any other. ECC errors cannot be caused from
-the ports. The testbench reaches them only by corrupting the cache RAM.
+sticky flags and clears them like any other. Its own flags are 0, and a CAS
+on it has match 0.
+
+ECC errors cannot be caused from the ports. The testbench reaches them only
+by corrupting the cache RAM, in which each cache entry is one word. The word
+holds, from the most significant end, the 8 check bits of the touched mask,
+the 8 check bits of each of lanes 15 to 0, the 32-bit touched mask and the
+16 lanes of 64 data bits (1,192 bits, lane i in [64i+63:64i]). A plain line
+is in lanes 0 to 7. One flipped bit in a lane or the mask with its check bits
+is a single-bit error, and two flipped bits in one of them a double-bit error.
+The way that holds a line is not visible at the ports.
+
+A corruption is found by the first later slot that reads the entry from the
+RAM: a request's slot on the cached line (WRITE included), a fold, or an
+eviction or walk writeback. The slot counts one event, double-bit if any lane
+or the mask has two flipped bits, and every slot but an eviction writes the
+entry back re-encoded, so each corruption is counted once. A slot that takes
+the line by forwarding from a slot fewer than seven cycles ahead of it, and a
+fill, do not read the RAM, and their write replaces the corruption without an
+event. An eviction or walk writeback that finds a double-bit error writes the
+line to memory with WUSER 1, without a fold, and carries the line's sticky
+flags as usual.
 
 Ordering
 --------
@@ -541,16 +645,19 @@ Ordering
    * - Requests that meet
      - Outcome
    * - One host, one line
-     - Take effect in issue (accept) order. Their responses are delivered in
-       that order too
+     - Take effect in the order in which the port accepted them. Their
+       responses are delivered in that order too. Requests with an intake
+       error are not part of this order (see below)
    * - Different hosts, one line
      - Take effect in lock-grant order, which is the order of their
        ``TR_OP`` records in the slice's trace and of their sequence numbers
    * - Posted op, then any request ordered after it on the line
      - The later request sees the contribution. A posted op completes when it
-       enters the line's value or accumulator
-   * - Accumulating line, then a READ, WRITE, fetching op, posted op of
-       another type or eviction
+       enters the line's value or accumulator, and its response is sent after
+       that, so a request of any host accepted after the posted op's response
+       has been transferred sees it
+   * - Accumulating line, then any request other than a FADD_P of its
+       format, or its eviction or walk writeback
      - A fold is made first (a ``TR_FOLD`` record, or the writeback record
        of a fold-and-writeback slot)
    * - WRITE miss, then a later request to the line
@@ -559,10 +666,24 @@ Ordering
    * - READ miss answered with an error, then a later request
      - The later request takes effect after the poison rewrite's write
        response
-   * - Requests with an error status
-     - Not ordered against any other request
+   * - Requests with an intake error
+     - Not ordered against any other request. Their responses may come
+       before or after any response of the same host
    * - Different lines (any hosts)
      - Free. Responses of one host to different lines may come in any order
+   * - Posted ops of a host, then a FLUSH of that host
+     - The FLUSH completes after each of them has entered its line, and
+       after every in-range line they reached is in memory (see Flush)
+   * - Non-posted requests of a host (READ, WRITE, fetching ops), then a
+       FLUSH of that host
+     - Not ordered. The FLUSH does not wait for them, so memory at its
+       response may or may not hold their effect, and its response may come
+       before theirs. A host that needs them in memory waits for their
+       responses before sending the FLUSH
+   * - Requests of other hosts, then a FLUSH
+     - Not ordered. An effect that reached an in-range line before the walk
+       did is in memory at the FLUSH response, and a later one may or may
+       not be
    * - FLUSH, then later requests of the same host
      - Free. They are not held, and whether the FLUSH waits for their effects
        is not specified
@@ -577,6 +698,11 @@ Ordering
    * - Eviction and refill of a line
      - The refill reads memory after the writeback's write response, so it
        sees the written value
+   * - A request to a line chosen as a victim whose eviction has not yet
+       been issued (Evicting)
+     - The request waits until the eviction has been issued and then misses
+       (miss 1). Its read of memory, or a WRITE's write, is sent after the
+       writeback's write response
 
 Throughput to one line
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -614,10 +740,30 @@ to three responses behind the slice (a buffer of two per slice and the output
 register). A host that stops taking responses can therefore have up to 102
 accepted and unanswered requests for one slice.
 
-``host_req_ready[h]`` may depend on the slice that the presented request
-addresses (PA[6], or both slices for FLUSH). It can drop when the host's use
-in that slice is at 96, or at 8 or more while the slice's shared pool is
-empty, and when the port's small queue for that slice is full. A slice that is
+``host_req_ready[h]`` comes from flops and does not depend on the presented
+request. After the reset clear it is high while the port's ingress register
+is empty, and otherwise only in a cycle in which the request in that register
+moves on to the queue of its slice (PA[6]). The request moves on once its tag
+is not outstanding and that queue has room. A FLUSH needs room in both queues
+and also waits until the host's earlier FLUSH has its response valid at the
+port.
+
+Each slice's arbiter grants at most one queue head per cycle, in round-robin
+order over the hosts, and heads that have waited 16 cycles go before the
+others. A head is not granted while any of these holds:
+
+- The host's use in that slice is at 96, or at 8 or more while the slice's
+  shared pool is empty.
+- Its extent has an update pending (see Registers).
+- Its cache set is held (see Cache replacement).
+- Its lock set is flagged as nearly full (below).
+- The slice has stopped intake. It does so while a request waits at intake
+  for a lock way, for one cycle for each READ miss answered with an error,
+  in a cycle in which an extent RAM copy is written, and while its
+  queue of intake-error slots is nearly full.
+
+No bound on the wait for ``host_req_ready`` is given, because every hold above
+lasts as long as the traffic that causes it. A slice that is
 backpressured does not stop requests already queued for the other slice. A
 host that stops taking responses fills only its entries and throttles
 only itself: other hosts keep their reserve and the remaining shared entries.
@@ -638,7 +784,44 @@ Cache replacement
 Each slice caches lines in a set-associative cache of 8 ways. A 256-line slice
 has 32 sets and a 64-line slice has 8, and the set of a line is PA[11:7] or
 PA[9:7]. READ and WRITE misses do not allocate a way. An atomic or posted op
-that misses allocates one when the slice chooses its victim.
+that misses allocates one when the slice chooses its victim. A way has room
+for the line's accumulator, so it holds 128 bytes for a 64-byte line. Each
+way is in
+one of the states below. A state changes when the slot that changes it
+issues, nine cycles before that slot's record is on the trace port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Meaning, and what puts a line in it
+   * - Invalid
+     - No line. Every way after reset
+   * - Filling
+     - Chosen for an atomic or posted miss, waiting for the fill
+   * - Clean
+     - Equal to memory. Only a FLUSH walk writeback makes a line Clean
+   * - Dirty
+     - Plain line to be written back on eviction. A fill (with or without
+       error), a WRITE hit with any mask, a fetching or posted op on a line
+       that is not poisoned, a finished fold, a double-bit ECC error and a
+       failed walk writeback attempt make a line Dirty. The value need not
+       change: a CAS that fails, a min or max that keeps the old value and
+       an all-zero mask make it Dirty too
+   * - Accumulating
+     - Holds an accumulator (see Accumulation). Entered by a FADD_P of F32,
+       BF16 or F16 with LAM_COMBINE, on a hit or in its fill, unless the line
+       is poisoned
+   * - Folding
+     - A fold ahead of a request has issued and not finished
+   * - Evicting
+     - Chosen as a victim while Dirty or Accumulating, until its eviction
+       slot issues
+
+A READ never changes a line's state, and a fetching or posted op on a
+poisoned line leaves it unchanged. A Clean line therefore stays Clean only
+until a WRITE, fetching op or posted op reaches it.
 
 Each set keeps a pseudo-LRU tree of seven bits. Node 0 chooses between ways 0
 to 3 (0) and ways 4 to 7 (1). Nodes 1 and 2 choose between the two pairs of
@@ -654,46 +837,102 @@ which the slice takes in owners and chooses victims, which for requests sent
 one at a time is request order.
 
 The victim is chosen among the ways of the set that are not locked, not
-Filling, Folding or Evicting, and not being written back by a FLUSH walk. If
+Filling, Folding or Evicting, and not being written back by a FLUSH walk.
+Intake-error requests neither take a lock entry nor touch the tree. If
 one of them holds no line, the lowest-numbered such way is taken. Otherwise
 the tree is followed from node 0, and at each node the side that the node
 points to is taken unless that side holds no candidate way. A miss that finds
-no candidate waits and tries again. A dirty or accumulating victim is written
-back (``TR_WRITEBACK`` with op 0) and a clean one is dropped without a record.
+no candidate waits and tries again, with no record. Once it has waited 64
+cycles it raises a hold on its cache set (counted in ``set_hold``), and the
+arbiter grants no request to that set until the miss has its way. A Dirty or
+Accumulating victim is written back (``TR_WRITEBACK`` with op 0) and a Clean
+one is dropped without a record.
+
+Victims are predictable from these rules when requests are sent one at a
+time. When a lock, fill, fold or writeback of the set is in flight near the
+choice, the victim may be any way that the rules allow at some cycle of that
+interval.
 
 Flush
 -----
 
 FLUSH carries a byte length in data[63:0]. It covers every line that overlaps
-[addr, addr+len), clipped at the top of the pool. A length of zero covers no
-line. A FLUSH with PA[51:41] not zero gets ``ST_DECODE_ERR``. FLUSH has no
-extent check, and its mask, etype and poison are ignored. A host has at most
-one FLUSH in progress, and its next FLUSH waits in the port.
+[addr, addr+len), clipped at the top of the pool. The end is computed without
+overflow, so a length that reaches past 2^41 or past 2^64 covers every line
+from addr to the top of the pool. A length of zero covers no line. A FLUSH
+with PA[51:41] not zero gets ``ST_DECODE_ERR``. FLUSH has no extent check,
+and its mask, etype and poison are ignored. A host has at most one FLUSH in
+progress. Its next FLUSH waits in the port's ingress register, holding the
+host's later requests, until the earlier FLUSH's response is valid.
 
 The FLUSH completes once these all hold, in both slices:
 
 - Every posted op of the same host accepted before the FLUSH has entered its
   line (whatever its address).
-- Every line in range that is dirty, accumulating or being folded when the
-  walk reaches it has been folded if needed and written to memory, and the
-  write response has returned. The line stays cached and clean.
-- Every in-range line that was being evicted, and every writeback that was in
-  flight when the walk ended, has its write response.
+- Every line in range that is Dirty, Accumulating or Folding when the walk
+  reaches it has been folded if needed and written to memory, and the write
+  response has returned. The line stays cached and is Clean.
+- Every in-range line that was being evicted, and every writeback of the
+  slice that was in flight when the walk ended, has its write response. These
+  are evictions, walk writebacks of any FLUSH and poison rewrites, of any
+  line. WRITE misses are not waited for.
+
+In each slice the walk starts only after the first condition holds there, so
+every in-range line that those posted ops reached is written by the walk or
+by an eviction that the FLUSH waits for. Non-posted requests of the host and
+requests of other hosts are not waited for (see Ordering).
+
+The walk reads the cache tags, not the range, so its time does not depend on
+the length. It visits the sets in order from set 0, and in each set it offers
+the writebacks of the in-range ways that are Dirty, Accumulating or Folding,
+lowest way first. A set with nothing to write back takes one cycle, so a walk
+that writes nothing takes 33 cycles (9 with 64 lines). An in-range Evicting
+way holds the walk on its set until its eviction slot has issued. One walk
+runs at a time in a slice, and the FLUSHes of other hosts wait for the walker
+in round-robin order. Walk writebacks and FLUSH completions get at least one
+of every eight issue cycles that no read return takes.
 
 The response has ``ST_MEM_ERR`` if a write that the FLUSH waits for is
 answered with SLVERR or DECERR while it waits, on either attempt, else
 ``ST_OK``. A failed attempt answered before the FLUSH began to wait for that
-write does not count. When a FLUSH writeback
-fails and its line is still cached, the cached copy becomes dirty again,
-without poison, because it is the only good copy. It is written back again by
-its eviction or by a later FLUSH. Memory meanwhile holds the line poisoned by
-the reissue. Its flags are the OR of
-the sticky flags of the lines that its walk wrote back, which are cleared.
-Lines written back by an eviction give their flags to FFLAGS, not to the
-FLUSH. Each slice's half emits a ``TR_FLUSH`` record, and the response is the
-join of the two. Its status is the first of ``ST_DECODE_ERR``,
-``ST_REQUEST_ERR``, ``ST_ACCESS_ERR``, ``ST_MEM_ERR`` and ``ST_OK`` that
-either half has, and its flags and poison are the OR of both halves.
+write does not count. The FLUSH waits for its own walk writebacks from the
+issue of their slots, so a failure of either attempt of one of them counts,
+and it waits for the reissue's write response. It begins to wait for the
+other writebacks at the end of its walk, which the ports do not show. A
+failed attempt of another writeback of the slice answered while the FLUSH is
+outstanding may or may not give ``ST_MEM_ERR``, and one answered before the
+FLUSH was accepted never does.
+
+When a FLUSH writeback fails, its line is still cached, because a Clean line
+being written back is never chosen as a victim. If the line is still Clean,
+it becomes Dirty again with its poison bit unchanged, because it is the only
+good copy. No trace record shows this. It is written back again by its
+eviction or by a later FLUSH. Memory meanwhile holds the line poisoned by the
+reissue.
+
+The FLUSH's flags are the OR of the sticky flags of the lines that its walk
+wrote back, which are cleared, and they stay with the FLUSH when a writeback
+fails. Lines written back by an eviction give their flags to FFLAGS, not to
+the FLUSH. When the walks of two FLUSHes cover one line, its flags go to the
+one whose walk wrote it, and the other walk finds it Clean unless it was
+written again in between. The later walk ends after the earlier one, so that
+FLUSH also waits for the earlier walk's writeback if it is still in flight.
+
+Each slice's half emits a ``TR_FLUSH`` record, and the response is the join
+of the two. Its status is the first of ``ST_DECODE_ERR``, ``ST_REQUEST_ERR``,
+``ST_ACCESS_ERR``, ``ST_MEM_ERR`` and ``ST_OK`` that either half has, and its
+flags and poison are the OR of both halves. A half can only have ``ST_OK``,
+``ST_MEM_ERR`` or ``ST_DECODE_ERR``, and its poison is always 0, so a FLUSH
+response has poison 0.
+
+Each half counts as a request of its slice. It is counted in ``request`` and
+takes a ``seq``. A FLUSH with PA[51:41] not zero has the decode error in both
+halves, so it is counted in ``decode_err`` of both slices and reported to
+ERR_LOG by both. A half's ``TR_FLUSH`` record carries the FLUSH's host, tag,
+op and etype, line PA[40:6] of addr, the half's ``seq``, status and flags,
+and miss and poison 0. It appears after the ``TR_WRITEBACK`` records of the
+half's walk and after their write responses, and before the joined response
+is valid.
 
 AXI4 manager
 ------------
@@ -724,14 +963,36 @@ and the interleave keeps their lines disjoint.
    * - RUSER
      - Poison of the line in memory
    * - RREADY, BREADY
-     - Held high out of reset
+     - Low in reset, high from the third clock edge after ``rst_n`` is
+       released
+
+The payloads are packed structs, the first field most significant. There
+are no AxPROT, AxCACHE, AxLOCK, AxQOS, AxREGION, AxUSER or BUSER fields, and
+memory is to take their AXI defaults.
+
+.. list-table:: AXI payloads
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Struct
+     - Fields
+   * - ``lam_axi_ax_t`` (60 bits), AW and AR
+     - id [59:54], addr [53:13], len [12:5], size [4:2], burst [1:0]
+   * - ``lam_axi_w_t`` (578 bits)
+     - data [577:66], strb [65:2], last [1], user [0]
+   * - ``lam_axi_b_t`` (8 bits)
+     - id [7:2], resp [1:0]
+   * - ``lam_axi_r_t`` (522 bits)
+     - id [521:516], data [515:4], resp [3:2], last [1], user [0]
 
 The manager guarantees:
 
 - At most 64 reads and 34 writes outstanding, each with its own ID.
-- At most 32 of those writes are WRITE misses or poison rewrites, which hold
-  their line's lock. The other two write slots are kept for eviction and
-  FLUSH walk writebacks, which hold no lock.
+- A WRITE miss or poison rewrite, which holds its line's lock, takes a write
+  slot only while more than two are free, so at most 32 of them are
+  outstanding. Eviction and FLUSH walk writebacks, which hold no lock, take
+  any free slot, so all 34 writes can be writebacks. A reissue keeps the
+  slot and AWID of the write it repeats.
 - Accesses to one line reach memory in the order in which the manager
   reserved their slots. An AW is sent only when no earlier write or read of
   its line is outstanding, and an AR only when no earlier write of its line is
@@ -752,15 +1013,22 @@ It assumes of memory:
 - Every R and B carries the ID of a read or write that is outstanding. A
   response with any other ID is a protocol error. The manager accepts it and
   drops it without effect, unless its ID belongs to an AR or AW that is
-  still waiting for its handshake.
+  still waiting for its handshake. That is the ID of the AR or AW being
+  presented, or of the next one, which the manager has already chosen. Such
+  a response is taken as the response of that read or write, and the
+  outcome is not specified.
 
 Registers
 ---------
 
 APB4 subordinate, 32-bit registers at the byte offsets below. Accesses
 complete with no wait state, except the extent window. An access to an offset
-not in the table completes with ``apb_pslverr`` high, reads 0 and writes
-nothing. Writes to read-only registers are ignored without error.
+not in the table, or with ``apb_paddr[1:0]`` not zero, completes with
+``apb_pslverr`` high, reads 0 and writes nothing. Writes to read-only
+registers and words are ignored without error. Bits not listed for a
+register read 0 and are ignored on write. A register write takes effect at
+the end of the access's setup cycle (``apb_psel`` high, ``apb_penable``
+low), and a read returns the value in that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -783,8 +1051,8 @@ nothing. Writes to read-only registers are ignored without error.
    * - 0x0008
      - STATUS
      - RO
-     - [0] extent table clear done, [8] slice 0 contained, [9] slice 1
-       contained
+     - [0] extent table clear done (reads 1, because no access completes
+       before the clear), [8] slice 0 contained, [9] slice 1 contained
    * - 0x0010
      - IRQ_STATUS
      - W1C
@@ -804,7 +1072,7 @@ nothing. Writes to read-only registers are ignored without error.
      - As FFLAGS0, for slice 1
    * - 0x0100 + 16c
      - ERR_LOG c
-     - 
+     - RW, RO
      - Error record of class c, four words, below
    * - 0x0200 + 0x80s + 4i
      - COUNTER s, i
@@ -831,46 +1099,80 @@ c    Class               Reported for
 ===  ==================  ================================================
 
 Each ERR_LOG record keeps the first error of its class since it was last
-cleared. If both slices report one in the same cycle, slice 0's is kept.
+cleared. A slice reports at most one error of each class per cycle. If both
+slices report one in the same cycle, slice 0's is kept. A record does not
+change while VALID reads 1, so its words can be read in any order. After a
+clear, HOST and ADDR keep the old record until the next error of the class.
 
-===========  ==============  ==========================================
-Offset       Word            Contents
-===========  ==============  ==========================================
-+0x0         VALID           [0] valid. Writing 1 to [0] clears the record
-+0x4         HOST            [2:0] host
-+0x8         ADDR_LO         addr[31:0]
-+0xC         ADDR_HI         [19:0] addr[51:32]
-===========  ==============  ==========================================
+===========  ======  ==============  =====================================
+Offset       Access  Word            Contents
+===========  ======  ==============  =====================================
++0x0         RW      VALID           [0] valid. Writing 1 to [0] clears
+                                     the record
++0x4         RO      HOST            [2:0] host
++0x8         RO      ADDR_LO         addr[31:0]
++0xC         RO      ADDR_HI         [19:0] addr[51:32]
+===========  ======  ==============  =====================================
 
 For request errors the address is the request's full PA. For memory and ECC
 errors it is the line address << 6. The host is the requester's for classes 0
 to 4, and not specified for classes 5 to 7.
 
+An error of a request is in IRQ_STATUS, its ERR_LOG record and ``irq`` no
+later than the cycle in which the request's response is valid at its port. A
+failed writeback attempt, which has no response, is there from the fourth
+cycle after its B. An eviction's sticky flags are in FFLAGS from the cycle
+after its ``TR_WRITEBACK`` record. When a register write meets an update
+from the block in the same cycle, the outcome is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - In one cycle
+     - Outcome
+   * - IRQ_STATUS bit c written 1, and a new error of class c
+     - The bit stays set
+   * - FFLAGS s bit written 1, and an eviction's flag with that bit
+     - The bit stays set
+   * - ERR_LOG c VALID written 1, and a new error of class c
+     - The new error is recorded and VALID stays 1
+   * - A counter written, and its event
+     - The written value. The event is not counted
+
 Each slice has 17 counters, one per field of ``lam_slice_evt_t`` in
 declaration order, at 4-byte steps from 0x200 + 0x80s. Offsets 0x244 to
 0x27F and 0x2C4 to 0x2FF are unmapped. A counter is 32 bits, wraps, and is
-set by a write. Counts are exact once the block is idle. A read during
-traffic may miss the events of the last two cycles.
+set by a write. An event reaches its counter at most three cycles after it
+happens, so a read during traffic may miss the latest events. A read whose
+setup cycle is four or more cycles after the block became idle (see Terms)
+is exact.
 
 ===  ===================  ==============================================
 i    Counter              Counts
 ===  ===================  ==============================================
-0    ``request``          Requests and FLUSH halves taken in by the slice
-1    ``decode_err``       ``ST_DECODE_ERR`` responses
+0    ``request``          Requests and FLUSH halves taken in by the slice,
+                          intake errors included
+1    ``decode_err``       ``ST_DECODE_ERR`` requests and FLUSH halves
 2    ``access_err``       ``ST_ACCESS_ERR`` responses
 3    ``request_err``      ``ST_REQUEST_ERR`` responses
-4    ``hit``              ``TR_OP`` records with no intake error, miss 0
+4    ``hit``              ``TR_OP`` records with no intake error, miss 0.
+                          A waiter served from the line that a fill
+                          installed is a hit
 5    ``miss``             ``TR_OP`` records with miss 1
-6    ``eviction``         Lines chosen as victims (clean ones too)
-7    ``writeback``        ``TR_WRITEBACK`` and ``TR_POISON_WB`` records
+6    ``eviction``         Victims that held a line, Clean ones too. Taking
+                          an Invalid way is not counted
+7    ``writeback``        ``TR_WRITEBACK`` and ``TR_POISON_WB`` records.
+                          Reissues are not counted
 8    ``fold``             ``TR_FOLD`` records and fold-and-writeback slots
 9    ``lock_full``        Cycles in which intake waits for a lock way
-10   ``set_hold``         Cache set holds raised
-11   ``ecc_corr``         Single-bit ECC errors
-12   ``ecc_uncorr``       Double-bit ECC errors
+10   ``set_hold``         Cache set holds raised (see Cache replacement)
+11   ``ecc_corr``         Slots that found single-bit ECC errors only
+12   ``ecc_uncorr``       Slots that found a double-bit ECC error
 13   ``mem_read_err``     Read returns with SLVERR or DECERR
 14   ``mem_write_err``    WRITE misses with SLVERR or DECERR
-15   ``writeback_err``    Writeback attempts with SLVERR or DECERR
+15   ``writeback_err``    Writeback attempts with SLVERR or DECERR, first
+                          attempts and reissues
 16   ``contained``        Entries into containment (0 or 1)
 ===  ===================  ==============================================
 
@@ -878,9 +1180,24 @@ The extent window reads and writes one 32-bit word per extent. Bits [31:9]
 read 0 and are ignored on write. After reset all extents read 0 (no host,
 atomics disabled). A read takes between 1 and 8 wait states, until the slice
 0 RAM copy is read. A write holds ``apb_pready`` low until the update takes
-effect: new requests to the extent are held, the requests to it already
-taken in by the slices finish, and both RAM copies are then written. See
-Ordering for what requests see.
+effect, in these steps:
+
+#. The arbiters stop granting requests whose address is in the extent. A
+   FLUSH is held by its base address only, so one whose range merely covers
+   the extent is not held. A held request holds the later requests of its
+   host to that slice.
+#. Once no granted request of the extent waits to be taken in, each slice
+   notes every request it has taken in, of any extent and any host, whose own
+   trace record (``TR_OP``, or ``TR_FLUSH`` for a FLUSH half) has not yet
+   appeared.
+#. When all of those records have appeared, both RAM copies are written and
+   the access completes.
+
+The write does not wait for responses to be taken by the hosts, nor for the
+write response of a WRITE miss, whose record comes with its data. It does
+wait for misses that are waiting for memory and for FLUSHes in progress,
+which have their record at completion, so no bound on its wait states is
+given. See Ordering for what requests see.
 
 Commit trace
 ------------
@@ -914,7 +1231,8 @@ Each slice emits one record per data-pipeline slot, at most one per cycle.
      - PA[40:6]
    * - ``seq``
      - [25:10]
-     - Intake sequence number of the slice, +1 per request taken in, wraps
+     - Intake sequence number of the slice, +1 per request taken in, wraps.
+       The first request taken in after reset has 0
    * - ``status``
      - [9:7]
      - ``lam_status_e``
@@ -940,28 +1258,33 @@ Each slice emits one record per data-pipeline slot, at most one per cycle.
      - Each accepted request except FLUSH, once, at its slot
      - All from the request and its response. For a WRITE miss the record
        appears when the data is sent to memory, and its status is the intake
-       status (the response may still get ``ST_MEM_ERR``)
+       status (the response may still get ``ST_MEM_ERR``). An intake error
+       has miss 0
    * - ``TR_FOLD`` (1)
      - A fold slot ahead of a request that needs it
      - line, etype, poison, and the flags of the fold. host, tag, op, seq,
-       status and miss are zero
+       status and miss are zero. Poison is 1 only when the fold found a
+       double-bit ECC error, and the fold is then not made (flags 0)
    * - ``TR_WRITEBACK`` (2)
      - Eviction of a dirty or accumulating line, and FLUSH walk writebacks.
        A fold-and-writeback slot emits only this record
      - line, miss 1, poison = WUSER, flags = the sticky flags leaving the line
        (including its fold's). host, tag and op are the FLUSH's for a walk
-       writeback, else zero (op 0 marks an eviction)
+       writeback, else zero (op 0 marks an eviction). etype, seq and status
+       are zero
    * - ``TR_FLUSH`` (3)
      - Each slice's half of a FLUSH, whatever its status
      - The FLUSH's fields, that half's status and flags
    * - ``TR_POISON_WB`` (4)
      - The poison rewrite after a READ miss error
-     - host, tag and line of the READ, miss 1, poison 1
+     - host, tag and line of the READ, miss 1, poison 1. op, etype, seq,
+       status and flags are zero
 
 A clean victim is dropped without a record. A request's ``TR_OP`` record
 appears on the trace port no later than the cycle in which its response is
-valid at the host port. Records of one slice are in issue order, and the two
-slices are not ordered against each other.
+valid at the host port. Records of one slice are in the order in which
+their slots issued, and the two slices are not ordered against each other.
+A writeback reissue and a miss that waits for a victim have no record.
 
 A checker replays each slice's records in order on a model of the lines and
 of memory:
@@ -973,7 +1296,9 @@ of memory:
   record when the response arrives.
 - ``TR_FOLD`` marks where the accumulator is rounded.
 - ``TR_WRITEBACK`` and ``TR_POISON_WB`` mark when memory receives the line's
-  value and poison. A writeback of an accumulating line folds it first.
+  value and poison. A writeback of an accumulating line folds it first. If
+  that write is answered with an error, the reissue gives memory the same
+  data with poison 1, unless it fails too.
 - A line that is dirty in the model must have been written back before a
   record with miss 1 reads it again.
 
