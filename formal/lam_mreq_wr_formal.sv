@@ -73,6 +73,8 @@ module lam_mreq_wr_formal
   logic          [SLOT_W-1:0] offered;
   logic                       done_valid;
   lam_mwr_done_t              done;
+  logic                       unused_fail_valid;
+  logic          [SLOT_W-1:0] unused_fail_slot;
   logic                       unused_hold_valid;
   logic          [SLOT_W-1:0] unused_hold_slot;
   logic                       free_valid;
@@ -105,6 +107,8 @@ module lam_mreq_wr_formal
       .lcache_mreq_wr_data       (data),
       .mreq_lcache_wr_done_valid (done_valid),
       .mreq_lcache_wr_done       (done),
+      .mreq_flush_wr_fail_valid  (unused_fail_valid),
+      .mreq_flush_wr_fail_slot   (unused_fail_slot),
       .rd_wr_line                (read_line),
       .wr_rd_hold_valid          (unused_hold_valid),
       .wr_rd_hold_slot           (unused_hold_slot),

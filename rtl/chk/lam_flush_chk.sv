@@ -27,10 +27,13 @@ module lam_flush_chk
     input logic                                                          walk_active_q,
     input logic            [      HOST_W-1:0]                            walk_host_q,
     input logic            [   NUM_HOSTS-1:0][WR_SLOTS-1:0]              wait_q,
+    input logic            [   NUM_HOSTS-1:0]                            err_q,
     input logic            [    WR_SLOTS-1:0]                            busy_q,
     input logic                                                          flush_issue_valid,
     input lam_flush_slot_t                                               flush_issue,
     input logic                                                          issue_flush_take,
+    input logic                                                          mreq_flush_wr_fail_valid,
+    input logic                                                          flush_tag_dirty_valid,
     input logic                                                          flush_tag_hold_valid,
     input logic            [ CACHE_IDX_W-1:0]                            flush_tag_hold_entry,
     input logic                                                          miss_tag_grant_valid,
@@ -104,6 +107,17 @@ module lam_flush_chk
     assert property (state_q[host] == IDLE |-> wait_q[host] == '0);
   end
 
+  // FAILED ATTEMPTS
+  // Only a B that lam_mreq took for a waiting slot fails a FLUSH or makes a
+  // line dirty again, so a stray B changes neither.
+  dirty_from_taken_b_a :
+  assert property (flush_tag_dirty_valid |-> mreq_flush_wr_fail_valid);
+
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_error
+    error_from_taken_b_a :
+    assert property ($rose(err_q[host]) |-> $past(mreq_flush_wr_fail_valid));
+  end
+
   // SLOTS
   take_offered_a :
   assert property (issue_flush_take |-> flush_issue_valid);
@@ -121,34 +135,37 @@ endmodule
 bind lam_flush lam_flush_chk #(
     .COUNT_W(COUNT_W)
 ) flush_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .intake_flush_host    (intake_flush_host),
-    .flush_start          (flush_start),
-    .count_up             (count_up),
-    .up_host_q            (up_host_q),
-    .up_rbuf_q            (up_rbuf_q),
-    .up_epoch_q           (up_epoch_q),
-    .count_down           (count_down),
-    .down_epoch           (down_epoch),
-    .pipe_resp_host       (pipe_resp_host),
-    .epoch_q              (epoch_q),
-    .posted_q             (posted_q),
-    .counted_q            (counted_q),
-    .start_q              (start_q),
-    .start_host_q         (start_host_q),
-    .state_q              (state_q),
-    .walk_active_q        (walk_active_q),
-    .walk_host_q          (walk_host_q),
-    .wait_q               (wait_q),
-    .busy_q               (busy_q),
-    .flush_issue_valid    (flush_issue_valid),
-    .flush_issue          (flush_issue),
-    .issue_flush_take     (issue_flush_take),
-    .flush_tag_hold_valid (flush_tag_hold_valid),
-    .flush_tag_hold_entry (flush_tag_hold_entry),
-    .miss_tag_grant_valid (miss_tag_grant_valid),
-    .tag_miss_victim_entry(tag_miss_victim_entry),
-    .slice_csr_trace_valid(slice_csr_trace_valid),
-    .slice_csr_trace      (slice_csr_trace)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .intake_flush_host       (intake_flush_host),
+    .flush_start             (flush_start),
+    .count_up                (count_up),
+    .up_host_q               (up_host_q),
+    .up_rbuf_q               (up_rbuf_q),
+    .up_epoch_q              (up_epoch_q),
+    .count_down              (count_down),
+    .down_epoch              (down_epoch),
+    .pipe_resp_host          (pipe_resp_host),
+    .epoch_q                 (epoch_q),
+    .posted_q                (posted_q),
+    .counted_q               (counted_q),
+    .start_q                 (start_q),
+    .start_host_q            (start_host_q),
+    .state_q                 (state_q),
+    .walk_active_q           (walk_active_q),
+    .walk_host_q             (walk_host_q),
+    .wait_q                  (wait_q),
+    .err_q                   (err_q),
+    .busy_q                  (busy_q),
+    .flush_issue_valid       (flush_issue_valid),
+    .flush_issue             (flush_issue),
+    .issue_flush_take        (issue_flush_take),
+    .mreq_flush_wr_fail_valid(mreq_flush_wr_fail_valid),
+    .flush_tag_dirty_valid   (flush_tag_dirty_valid),
+    .flush_tag_hold_valid    (flush_tag_hold_valid),
+    .flush_tag_hold_entry    (flush_tag_hold_entry),
+    .miss_tag_grant_valid    (miss_tag_grant_valid),
+    .tag_miss_victim_entry   (tag_miss_victim_entry),
+    .slice_csr_trace_valid   (slice_csr_trace_valid),
+    .slice_csr_trace         (slice_csr_trace)
 );

@@ -27,6 +27,8 @@ module lam_mreq_chk
     input lam_mwr_data_t                  lcache_mreq_wr_data,
     input logic                           mreq_lcache_wr_done_valid,
     input lam_mwr_done_t                  mreq_lcache_wr_done,
+    input logic                           mreq_flush_wr_fail_valid,
+    input logic           [WR_SLOT_W-1:0] mreq_flush_wr_fail_slot,
 
     // AXI4 manager
     input logic        axi_awvalid,
@@ -290,6 +292,17 @@ module lam_mreq_chk
   assert property (b_take && !b_slot_waits |=>
       !mreq_lcache_wr_done_valid && !mreq_csr_wr_err_valid);
 
+  // The FLUSH unit's view of failed attempts is the same filtered one.
+  b_stray_not_to_flush_a :
+  assert property (b_take && !b_slot_waits |=> !mreq_flush_wr_fail_valid);
+
+  flush_fail_of_taken_b_a :
+  assert property (mreq_flush_wr_fail_valid |-> $past(
+      b_take && b_slot_waits && axi_b.resp[1]
+  ) && (mreq_flush_wr_fail_slot == $past(
+      b_slot
+  )));
+
   return_only_after_r_a :
   assert property (mreq_lcache_ret_valid |-> $past(r_take));
 
@@ -537,6 +550,8 @@ bind lam_mreq lam_mreq_chk #(
     .lcache_mreq_wr_data       (lcache_mreq_wr_data),
     .mreq_lcache_wr_done_valid (mreq_lcache_wr_done_valid),
     .mreq_lcache_wr_done       (mreq_lcache_wr_done),
+    .mreq_flush_wr_fail_valid  (mreq_flush_wr_fail_valid),
+    .mreq_flush_wr_fail_slot   (mreq_flush_wr_fail_slot),
     .axi_awvalid               (axi_awvalid),
     .axi_awready               (axi_awready),
     .axi_aw                    (axi_aw),

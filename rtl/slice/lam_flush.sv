@@ -52,9 +52,8 @@ module lam_flush
     input logic          [WR_SLOT_W-1:0] mreq_lcache_wr_slot,
     input logic                          mreq_lcache_wr_done_valid,
     input lam_mwr_done_t                 mreq_lcache_wr_done,
-    input logic                          axi_bvalid,
-    input logic                          axi_bready,
-    input lam_axi_b_t                    axi_b,
+    input logic                          mreq_flush_wr_fail_valid,
+    input logic          [WR_SLOT_W-1:0] mreq_flush_wr_fail_slot,
 
     // walk writeback records
     input logic       slice_csr_trace_valid,
@@ -534,25 +533,9 @@ module lam_flush
 
   // FAILED ATTEMPTS
   // lam_mreq reports a writeback done only after its reissue, so each
-  // attempt's outcome is taken from the B channel, whose ID is the slot.
-  logic b_fail_q;
-  logic [WR_SLOT_W-1:0] b_slot_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_fail_q <= 1'b0;
-    end else begin
-      b_fail_q <= axi_bvalid && axi_bready && axi_b.resp[1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (axi_bvalid) begin
-      b_slot_q <= axi_b.id[WR_SLOT_W-1:0];
-    end
-  end
-
-  assign fail_onehot = b_fail_q ? (ONE_SLOT << b_slot_q) : '0;
+  // attempt's outcome is taken from its B, as lam_mreq accepted it. A B
+  // that no slot waits for never gets here.
+  assign fail_onehot = mreq_flush_wr_fail_valid ? (ONE_SLOT << mreq_flush_wr_fail_slot) : '0;
   assign alloc_onehot = alloc_q ? (ONE_SLOT << alloc_slot_q) : '0;
   assign take_onehot = take_q ? (ONE_SLOT << take_slot_q) : '0;
   assign done_onehot = mreq_lcache_wr_done_valid ? (ONE_SLOT << done_ctx.slot) : '0;
@@ -679,16 +662,12 @@ module lam_flush
     end
   end
 
-  assign flush_tag_dirty_valid = b_fail_q && walk_slot_q[b_slot_q];
+  assign flush_tag_dirty_valid = mreq_flush_wr_fail_valid && walk_slot_q[mreq_flush_wr_fail_slot];
 
   always_comb begin
     flush_tag_dirty_entry = '0;
-    flush_tag_dirty_entry[ENTRY_W-1:0] = walk_entry_q[b_slot_q];
+    flush_tag_dirty_entry[ENTRY_W-1:0] = walk_entry_q[mreq_flush_wr_fail_slot];
   end
-
-  logic unused_b_bit;
-
-  assign unused_b_bit = axi_b.resp[0];
 
   // Only the writeback fields of a trace record are needed.
   logic unused_trace_bits;

@@ -24,6 +24,8 @@ module lam_mreq
     input  lam_mwr_data_t                  lcache_mreq_wr_data,
     output logic                           mreq_lcache_wr_done_valid,
     output lam_mwr_done_t                  mreq_lcache_wr_done,
+    output logic                           mreq_flush_wr_fail_valid,
+    output logic           [WR_SLOT_W-1:0] mreq_flush_wr_fail_slot,
 
     // AXI4 manager
     output logic        axi_awvalid,
@@ -117,6 +119,8 @@ module lam_mreq
       .lcache_mreq_wr_data       (lcache_mreq_wr_data),
       .mreq_lcache_wr_done_valid (mreq_lcache_wr_done_valid),
       .mreq_lcache_wr_done       (mreq_lcache_wr_done),
+      .mreq_flush_wr_fail_valid  (mreq_flush_wr_fail_valid),
+      .mreq_flush_wr_fail_slot   (mreq_flush_wr_fail_slot),
       .rd_wr_line                (rd_wr_line),
       .wr_rd_hold_valid          (wr_rd_hold_valid),
       .wr_rd_hold_slot           (wr_rd_hold_slot),

@@ -22,6 +22,8 @@ module lam_mreq_wr
     input  lam_mwr_data_t               lcache_mreq_wr_data,
     output logic                        mreq_lcache_wr_done_valid,
     output lam_mwr_done_t               mreq_lcache_wr_done,
+    output logic                        mreq_flush_wr_fail_valid,
+    output logic           [SLOT_W-1:0] mreq_flush_wr_fail_slot,
 
     // hazards against the read slots
     input  logic [ SLOT_LINE_W-1:0] rd_wr_line,
@@ -523,6 +525,12 @@ module lam_mreq_wr
 
   assign wr_rd_free_valid = finish;
   assign wr_rd_free_slot = b_slot_q;
+
+  // FLUSH ATTEMPTS
+  // The FLUSH unit counts every failed attempt, a writeback's first one
+  // included, and sees only the B responses taken for a waiting slot.
+  assign mreq_flush_wr_fail_valid = b_valid_q && b_error_q;
+  assign mreq_flush_wr_fail_slot = b_slot_q;
 
   // CONTAINMENT
   logic contain;

@@ -253,6 +253,8 @@ module lam_slice
   lam_mwr_data_t                                      lcache_mreq_wr_data;
   logic                                               mreq_lcache_wr_done_valid;
   lam_mwr_done_t                                      mreq_lcache_wr_done;
+  logic                                               mreq_flush_wr_fail_valid;
+  logic            [  WR_SLOT_W-1:0]                  mreq_flush_wr_fail_slot;
   logic                                               mreq_csr_rd_err_valid;
   lam_err_rec_t                                       mreq_csr_rd_err;
   logic                                               mreq_csr_wr_err_valid;
@@ -579,9 +581,8 @@ module lam_slice
       .mreq_lcache_wr_slot       (mreq_lcache_wr_slot),
       .mreq_lcache_wr_done_valid (mreq_lcache_wr_done_valid),
       .mreq_lcache_wr_done       (mreq_lcache_wr_done),
-      .axi_bvalid                (axi_bvalid),
-      .axi_bready                (axi_bready),
-      .axi_b                     (axi_b),
+      .mreq_flush_wr_fail_valid  (mreq_flush_wr_fail_valid),
+      .mreq_flush_wr_fail_slot   (mreq_flush_wr_fail_slot),
       .slice_csr_trace_valid     (slice_csr_trace_valid),
       .slice_csr_trace           (slice_csr_trace)
   );
@@ -713,6 +714,8 @@ module lam_slice
       .lcache_mreq_wr_data       (lcache_mreq_wr_data),
       .mreq_lcache_wr_done_valid (mreq_lcache_wr_done_valid),
       .mreq_lcache_wr_done       (mreq_lcache_wr_done),
+      .mreq_flush_wr_fail_valid  (mreq_flush_wr_fail_valid),
+      .mreq_flush_wr_fail_slot   (mreq_flush_wr_fail_slot),
       .axi_awvalid               (axi_awvalid),
       .axi_awready               (axi_awready),
       .axi_aw                    (axi_aw),
