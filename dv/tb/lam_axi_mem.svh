@@ -23,6 +23,7 @@ class lam_axi_mem;
     longint unsigned due;
     logic [1:0] resp;
     lam_axi_w_t w;
+    bit stray;  // sent by send_stray_b(), no write behind it
   } write_t;
 
   virtual lam_axi_if vif[NUM_SLICES];
@@ -63,6 +64,12 @@ class lam_axi_mem;
   int write_err_lines[line_t];
   longint unsigned reads_failed;
   longint unsigned writes_failed;
+
+  // STRAY RESPONSES
+  // A B with an ID chosen by the test, as a faulty subordinate would send.
+  // It goes out when the B channel is next free and changes nothing here.
+  write_t strays[NUM_SLICES][$];
+  longint unsigned strays_taken[NUM_SLICES];
 
   // CHANNEL STATE PER SLICE
   read_t reads[NUM_SLICES][$];
@@ -255,7 +262,10 @@ class lam_axi_mem;
     end
 
     // write response, the image changes when the response is given
-    if (b_busy[s] && port.bready) begin
+    if (b_busy[s] && port.bready && b_now[s].stray) begin
+      b_busy[s] = 1'b0;
+      strays_taken[s]++;
+    end else if (b_busy[s] && port.bready) begin
       write_t write = b_now[s];
       logic [1:0] resp = write.resp;
       write_id_busy[s][write.id] = 1'b0;
@@ -309,6 +319,14 @@ class lam_axi_mem;
     end
     port.rvalid = r_busy[s];
 
+    if (!b_busy[s] && strays[s].size() > 0) begin
+      lam_axi_b_t b;
+      b_now[s] = strays[s].pop_front();
+      b_busy[s] = 1'b1;
+      b.id = b_now[s].id;
+      b.resp = b_now[s].resp;
+      port.b = b;
+    end
     if (!b_busy[s]) begin
       int pick = -1;
       for (int i = 0; i < writes[s].size(); i++) begin
@@ -329,11 +347,19 @@ class lam_axi_mem;
     port.bvalid = b_busy[s];
   endfunction
 
+  function void send_stray_b(int s, logic [AXI_ID_W-1:0] id, logic [1:0] resp);
+    write_t stray;
+    stray.id = id;
+    stray.resp = resp;
+    stray.stray = 1'b1;
+    strays[s].push_back(stray);
+  endfunction
+
   // STATE
   function bit idle();
     foreach (vif[s]) begin
       if (reads[s].size() > 0 || aws[s].size() > 0 || ws[s].size() > 0 || writes[s].size() > 0
-          || r_busy[s] || b_busy[s])
+          || strays[s].size() > 0 || r_busy[s] || b_busy[s])
         return 1'b0;
     end
     return 1'b1;
@@ -347,6 +373,7 @@ class lam_axi_mem;
       aws[s].delete();
       ws[s].delete();
       writes[s].delete();
+      strays[s].delete();
       for (int i = 0; i < $size(read_id_busy, 2); i++) read_id_busy[s][i] = 1'b0;
       for (int i = 0; i < $size(write_id_busy, 2); i++) write_id_busy[s][i] = 1'b0;
       r_busy[s] = 1'b0;
