@@ -33,6 +33,7 @@ DV_TESTS := \
   target_mixed_issue \
   reserved_write_slots \
   line_states \
+  flush_stray_b \
   fp_result_classes \
   fp_results_directed \
   fill_error_many_waiters \

@@ -112,7 +112,7 @@ class lam_port_monitor;
       address = unpaired[s].pop_front();
       line(address).w.push_back(axi_event('0, '0, port.w.user));
     end
-    if (port.bvalid && port.bready) begin
+    if (port.bvalid && port.bready && !env.mem.b_now[s].stray) begin
       address = write_lines[s][port.b.id%WR_SLOTS];
       line(address).b.push_back(axi_event(port.b.id, port.b.resp));
     end
@@ -787,6 +787,92 @@ class flush_retry_ahead_of_held_write_test extends lam_model_test;
   endtask
 endclass
 
+// M8 with a stray B: the second FLUSH's writeback waits behind the first
+// one's, and memory sends an error B carrying the waiting slot's ID. The
+// memory manager drops it, so both FLUSHes complete with ST_OK, the line
+// stays clean, and a third FLUSH writes nothing.
+class flush_stray_b_test extends lam_model_test;
+  localparam int unsigned SlowResponse = 300;
+  localparam int unsigned RecordLimit = 1000;
+
+  // The stray B breaks the memory rule that b_id_known_a checks.
+  function void allow_stray_b(bit allow);
+    if (allow) begin
+      $assertoff(0, $root.tb.dut.gen_slice[0].slice_unit.u_mreq.mreq_chk.b_id_known_a);
+      $assertoff(0, $root.tb.dut.gen_slice[1].slice_unit.u_mreq.mreq_chk.b_id_known_a);
+    end else begin
+      $asserton(0, $root.tb.dut.gen_slice[0].slice_unit.u_mreq.mreq_chk.b_id_known_a);
+      $asserton(0, $root.tb.dut.gen_slice[1].slice_unit.u_mreq.mreq_chk.b_id_known_a);
+    end
+  endfunction
+
+  virtual task run();
+    begin_test();
+    set_latency(45);
+    for (int round = 0; round < 4; round++) begin
+      int unsigned slice = round % 2;
+      line_t line = fresh_line(slice);
+      logic [1:0] resp = round < 2 ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+      logic [AXI_ID_W-1:0] waiting_slot;
+      int unsigned writes;
+      int unsigned answers;
+      longint unsigned taken;
+      int unsigned waited;
+      lam_probe first;
+      lam_probe second;
+      lam_probe third;
+      lam_probe reader;
+
+      void'(issue(0, write_req(line, f32_line(F32_ONE))));
+      wait_quiet();
+      void'(issue(0, fadd_req(line, ET_F32, 64'(F32_TWO), 8)));
+      wait_quiet();
+      writes = count_of(line, "aw");
+      answers = count_of(line, "b");
+
+      // Every write slot is free here, so the second writeback takes the
+      // lowest slot that the first one left.
+      env.mem.write_extra_latency = SlowResponse;
+      first = issue(0, flush_req(line));
+      wait_count(line, "aw", writes + 1);
+      void'(issue(1, fadd_req(line, ET_F32, 64'(F32_FOUR), 8)));
+      second = issue(1, flush_req(line));
+      for (waited = 0; monitor.line(line).record_cycle(TR_WRITEBACK, 1) == 0 && waited < RecordLimit; waited++) step();
+      step(8);
+      waiting_slot = monitor.line(line).aw[writes].id == 0 ? 1 : 0;
+      check(monitor.line(line).record_cycle(TR_WRITEBACK, 1) != 0,
+            $sformatf("line 0x%0h: no record of the second writeback", line));
+      check(count_of(line, "aw") == writes + 1 && count_of(line, "b") == answers,
+            $sformatf("line 0x%0h: the first writeback answered before the stray B", line));
+
+      allow_stray_b(1'b1);
+      taken = env.mem.strays_taken[slice];
+      env.mem.send_stray_b(slice, waiting_slot, resp);
+      while (env.mem.strays_taken[slice] == taken) step();
+      step(2);
+      allow_stray_b(1'b0);
+      wait_quiet();
+      env.mem.write_extra_latency = 0;
+
+      expect_rsp(first, ST_OK, 0);
+      expect_rsp(second, ST_OK, 0, "stray B on its waiting slot");
+      check(count_of(line, "aw") == writes + 2 && monitor.line(line).aw[writes+1].id == waiting_slot,
+            $sformatf("line 0x%0h: second writeback not sent once from slot %0d", line, waiting_slot));
+
+      third = issue(2, flush_req(line));
+      wait_quiet();
+      reader = issue(2, read_req(line));
+      wait_quiet();
+      expect_rsp(third, ST_OK, 0);
+      check(count_of(line, "aw") == writes + 2,
+            $sformatf("line 0x%0h: %0d writebacks, the line was made dirty again by the stray B", line,
+                      count_of(line, "aw") - writes));
+      expect_rsp(reader, ST_OK, 0);
+      expect_data_f32(reader, F32_SEVEN, 8);
+    end
+  endtask
+endclass
+
 // M9: every write slot is held by a slow WRITE miss or a slow eviction
 // writeback when 64 READ misses fail in consecutive cycles. Each READ must
 // answer at once with poison, its poison rewrite waits for a slot, and the
@@ -1394,6 +1480,7 @@ function automatic lam_test create_model_test(string name);
     "write_data_by_slot": begin write_data_by_slot_test t = new(); return t; end
     "flush_write_data_by_slot": begin flush_write_data_by_slot_test t = new(); return t; end
     "flush_retry_ahead_of_held_write": begin flush_retry_ahead_of_held_write_test t = new(); return t; end
+    "flush_stray_b": begin flush_stray_b_test t = new(); return t; end
     "read_errors_without_write_slot": begin read_errors_without_write_slot_test t = new(); return t; end
     "reserved_write_slots": begin reserved_write_slots_test t = new(); return t; end
     "writes_failing_twice": begin writes_failing_twice_test t = new(); return t; end
