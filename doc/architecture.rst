@@ -603,7 +603,8 @@ B channels, while there are only 34 write slots. The write side reads its
 slot arrays through one-hot selects, so a number past the last slot selects
 nothing, and the write data buffer has a word for each of the 64 numbers (it
 fills one 64-word macro either way). An R or B whose ID names no slot that
-waits for it is dropped before it can free a slot or reach the pipeline.
+waits for it is dropped before it can free a slot or reach the pipeline or
+lam_flush.
 
 Eviction and walk writebacks bypass the lock table. They may take any free
 write slot, and request writes leave the last two free slots to them, so
@@ -675,8 +676,10 @@ waits for. Once all of them have their write responses, a completion slot
 emits the ``TR_FLUSH`` record and the response. The status is
 ``ST_MEM_ERR`` if an attempt of one of these writes was answered with an
 error while the FLUSH waited for it. An attempt of another writeback that
-was answered before the walk ended is not counted. lam_flush takes each attempt's outcome from the B
-channel, because lam_mreq reports a writeback done only after its reissue.
+was answered before the walk ended is not counted. lam_flush takes each
+attempt's outcome from the B responses that lam_mreq accepted, because
+lam_mreq reports a writeback done only after its reissue. A stray B therefore
+never fails a FLUSH or makes a line dirty again.
 The flags are the OR of the ``TR_WRITEBACK`` records of the walk.
 
 A Clean line is never dropped as a victim while a walk writeback of it is in

@@ -432,7 +432,8 @@ that a slot is released only while it waits for reads, with at most two reads
 counted against a new write. Memory answers each W with one B, in any order
 across IDs and at any time, and AWREADY and WREADY are free. Memory sends no B
 for an ID that does not wait, so the dropping of such a B is checked only in
-simulation (``b_stray_dropped_a``).
+simulation (``b_stray_dropped_a`` and ``b_stray_not_to_flush_a``, which the
+``flush_stray_b`` test reaches).
 
 .. list-table::
    :header-rows: 1
