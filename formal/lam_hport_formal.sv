@@ -28,9 +28,10 @@ module lam_hport_formal
     input logic          [NUM_SLICES-1:0][31:0] set_hold,
     input logic          [NUM_SLICES-1:0]       slice_ready,
 
-    // slice responses
+    // slice responses and request-buffer frees
     input logic          [HOSTS-1:0][NUM_SLICES-1:0] rsp_valid,
-    input lam_host_rsp_t [HOSTS-1:0][NUM_SLICES-1:0] rsp
+    input lam_host_rsp_t [HOSTS-1:0][NUM_SLICES-1:0] rsp,
+    input logic          [HOSTS-1:0][NUM_SLICES-1:0] free
 );
 
   // RESET
@@ -104,7 +105,8 @@ module lam_hport_formal
         .sarb_hport_grant      (grant[host]),
         .slice_hport_rsp_valid (rsp_valid[host]),
         .slice_hport_rsp       (rsp[host]),
-        .hport_slice_rsp_credit(credit[host])
+        .hport_slice_rsp_credit(credit[host]),
+        .slice_hport_free      (free[host])
     );
 
     assign use_count[host] = hport.use_q;
@@ -168,9 +170,12 @@ module lam_hport_formal
 
   // SLICE MODEL
   // Per host and slice: the requests granted and not yet answered, by tag
-  // in the tag model and as a count in both, and the response credits.
+  // in the tag model and as a count in both, the entries granted and not
+  // yet freed, and the response credits. A response without a free keeps
+  // its entry until a later free without a response.
   logic [HOSTS-1:0][NUM_SLICES-1:0][NUM_TAGS-1:0] slice_tags_q;
   logic [HOSTS-1:0][NUM_SLICES-1:0][USE_W:0] slice_count_q;
+  logic [HOSTS-1:0][NUM_SLICES-1:0][USE_W:0] entry_count_q;
   logic [HOSTS-1:0][NUM_SLICES-1:0][CREDIT_W-1:0] credits_q;
   logic [HOSTS-1:0][NUM_TAGS-1:0] host_tags_q;  // left the ingress, response not taken
   logic [HOSTS-1:0] deliver;
@@ -183,6 +188,7 @@ module lam_hport_formal
     if (!rst_n) begin
       slice_tags_q  <= '0;
       slice_count_q <= '0;
+      entry_count_q <= '0;
       host_tags_q   <= '0;
       for (int host = 0; host < HOSTS; host++) begin
         for (int slice = 0; slice < NUM_SLICES; slice++) begin
@@ -206,6 +212,8 @@ module lam_hport_formal
           end
           slice_count_q[host][slice] <= slice_count_q[host][slice]
               + (USE_W + 1)'(grant[host][slice]) - (USE_W + 1)'(rsp_valid[host][slice]);
+          entry_count_q[host][slice] <= entry_count_q[host][slice]
+              + (USE_W + 1)'(grant[host][slice]) - (USE_W + 1)'(free[host][slice]);
           credits_q[host][slice] <= credits_q[host][slice]
               + CREDIT_W'(credit[host][slice]) - CREDIT_W'(rsp_valid[host][slice]);
         end
@@ -215,22 +223,30 @@ module lam_hport_formal
 
   // ENVIRONMENT
   // Hosts use tags below TAGS. A slice answers only a request it holds,
-  // only with a credit, and one host per cycle. In the tag model it answers with the tag of one
-  // of the requests it holds, and no FLUSH is sent.
+  // only with a credit, and one host per cycle. It frees an entry of one
+  // host per cycle, with the response or for an entry kept past its
+  // response. In the tag model it answers with the tag of one of the
+  // requests it holds, and no FLUSH is sent.
   int unsigned answered;
+  int unsigned freed;
 
   always_comb begin
     answered = 0;
+    freed = 0;
     if (!rst_n) begin
       assume (host_req_valid == '0);
       assume (rsp_valid == '0);
+      assume (free == '0);
     end else begin
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         answered = 0;
+        freed = 0;
         for (int host = 0; host < HOSTS; host++) begin
           answered += int'(rsp_valid[host][slice]);
+          freed += int'(free[host][slice]);
         end
         assume (answered <= 1);
+        assume (freed <= 1);
       end
       for (int host = 0; host < HOSTS; host++) begin
         if (host_req_valid[host]) begin
@@ -246,6 +262,9 @@ module lam_hport_formal
             if (TAG_MODEL) begin
               assume (slice_tags_q[host][slice][rsp[host][slice].tag]);
             end
+          end
+          if (free[host][slice] && !rsp_valid[host][slice]) begin
+            assume (entry_count_q[host][slice] > slice_count_q[host][slice]);
           end
         end
       end
@@ -264,16 +283,18 @@ module lam_hport_formal
     holders = 0;
     for (int host = 0; host < HOSTS; host++) begin
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        held[host][slice] = int'(slice_count_q[host][slice]);
+        held[host][slice] = int'(entry_count_q[host][slice]);
       end
     end
 
     if (rst_n) begin
-      // cap: a host never holds more than CAP requests of a slice
+      // cap: a host never holds more than CAP entries of a slice, and its
+      // count covers every entry that the slice holds for it
       for (int host = 0; host < HOSTS; host++) begin
         for (int slice = 0; slice < NUM_SLICES; slice++) begin
           assert (held[host][slice] <= CAP);
           assert (use_count[host][slice] == USE_W'(held[host][slice]));
+          assert (slice_count_q[host][slice] <= entry_count_q[host][slice]);
         end
       end
 
@@ -338,7 +359,7 @@ module lam_hport_formal
             assert (int'(ingress[host].tag) < TAGS && ingress[host].op != OP_FLUSH);
           end
           for (int slice = 0; slice < NUM_SLICES; slice++) begin
-            assert (held[host][slice] == $countones(slice_tags_q[host][slice]));
+            assert (int'(slice_count_q[host][slice]) == $countones(slice_tags_q[host][slice]));
           end
           assert ((host_tags_q[host] >> TAGS) == '0);
           if (out_valid[host]) begin
@@ -393,7 +414,8 @@ module lam_hport_formal
       cover (held[0][0] == CAP && held[1][0] == RESERVE - 1);
       cover (pool[0] == '0 && held[1][0] < RESERVE && grant[1][0]);
       cover (deliver[0] && ingress_leave[0]);
-      cover (grant[0][0] && rsp_valid[0][0] && sarb_release[0][0]);
+      cover (grant[0][0] && free[0][0] && sarb_release[0][0]);
+      cover (free[0][0] && !rsp_valid[0][0] && grant[1][0]);
       cover (rsp_count[0][1] == 2'd2);
     end
   end

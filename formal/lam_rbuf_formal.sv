@@ -10,13 +10,14 @@ module lam_rbuf_formal
 ) (
     input logic clk,
 
-    input logic             alloc,
-    input logic             resp_valid,
-    input logic [IDX_W-1:0] resp_idx,
-    input logic             hold_valid,
-    input logic [IDX_W-1:0] hold_idx,
-    input logic             release_valid,
-    input logic [IDX_W-1:0] release_idx
+    input logic              alloc,
+    input logic [HOST_W-1:0] alloc_host,
+    input logic              resp_valid,
+    input logic [ IDX_W-1:0] resp_idx,
+    input logic              hold_valid,
+    input logic [ IDX_W-1:0] hold_idx,
+    input logic              release_valid,
+    input logic [ IDX_W-1:0] release_idx
 );
 
   // RESET
@@ -29,8 +30,9 @@ module lam_rbuf_formal
   assign rst_n = started_q;
 
   // REQUEST BUFFER
-  // The request RAM, hosts, links and drain tracking take constant inputs,
-  // and no property reads them.
+  // The request RAM, links and drain tracking take constant inputs, and no
+  // property reads them. The host of each entry is free, and a delivery
+  // carries the host of its entry.
   logic avail;
   logic [IDX_W-1:0] alloc_idx;
   lam_payload_t unused_payload;
@@ -38,6 +40,15 @@ module lam_rbuf_formal
   logic [HOST_W-1:0] unused_miss_host;
   lam_link_t [1:0] unused_next;
   logic unused_drained;
+  lam_payload_t alloc_payload;
+  logic free_valid;
+  logic [HOST_W-1:0] free_host;
+  logic [ENTRIES-1:0][HOST_W-1:0] owner_q;
+
+  always_comb begin
+    alloc_payload = '0;
+    alloc_payload.host = alloc_host;
+  end
 
   lam_rbuf #(
       .ENTRIES(ENTRIES)
@@ -47,7 +58,7 @@ module lam_rbuf_formal
       .rbuf_intake_avail      (avail),
       .rbuf_intake_idx        (alloc_idx),
       .intake_rbuf_alloc      (alloc),
-      .intake_rbuf_payload    ('0),
+      .intake_rbuf_payload    (alloc_payload),
       .pipe_rbuf_rd_valid     (1'b0),
       .pipe_rbuf_rd_idx       ('0),
       .rbuf_pipe_rd_payload   (unused_payload),
@@ -69,6 +80,9 @@ module lam_rbuf_formal
       .pipe_rbuf_release_idx  (release_idx),
       .resp_rbuf_free_valid   (resp_valid),
       .resp_rbuf_free_idx     (resp_idx),
+      .resp_rbuf_free_host    (owner_q[resp_idx]),
+      .slice_hport_free_valid (free_valid),
+      .slice_hport_free_host  (free_host),
       .pipe_rbuf_done_valid   (1'b0),
       .pipe_rbuf_done_idx     ('0),
       .xtbl_slice_snapshot    (1'b0),
@@ -85,6 +99,9 @@ module lam_rbuf_formal
   logic [ENTRIES-1:0] held_q;
   logic [ENTRIES-1:0] returned;
   int unsigned allocated_count;
+  logic release_reported_q;  // a release free waits for its report
+  logic [HOST_W-1:0] release_host_q;
+  logic [NUM_HOSTS-1:0][IDX_W:0] charged_q;  // taken in and not reported free
 
   always_comb begin
     returned = '0;
@@ -101,11 +118,25 @@ module lam_rbuf_formal
   end
 
   always_ff @(posedge clk) begin
+    if (alloc) begin
+      owner_q[alloc_idx] <= alloc_host;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       allocated_q <= '0;
       responded_q <= '0;
       held_q <= '0;
+      release_reported_q <= 1'b0;
+      charged_q <= '0;
     end else begin
+      release_reported_q <= release_valid && responded_q[release_idx];
+      release_host_q <= owner_q[release_idx];
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        charged_q[host] <= charged_q[host] + (IDX_W + 1)'(alloc && (alloc_host == HOST_W'(host)))
+            - (IDX_W + 1)'(free_valid && (free_host == HOST_W'(host)));
+      end
       if (resp_valid) begin
         responded_q[resp_idx] <= 1'b1;
       end
@@ -132,9 +163,15 @@ module lam_rbuf_formal
 
   // ENVIRONMENT
   // Intake takes an entry only while one is offered. A response is
-  // delivered once per allocation. A hold is placed on an allocated entry
-  // before its response, and a release comes only for a held entry, in a
-  // later cycle than its hold.
+  // delivered once per allocation, and never in the cycle after a release.
+  // A hold is placed on an allocated entry before its response, and a
+  // release comes only for a held entry, in a later cycle than its hold.
+  logic release_before_q;
+
+  always_ff @(posedge clk) begin
+    release_before_q <= rst_n && release_valid;
+  end
+
   always_comb begin
     if (!rst_n) begin
       assume (!alloc && !resp_valid && !hold_valid && !release_valid);
@@ -144,6 +181,7 @@ module lam_rbuf_formal
       end
       if (resp_valid) begin
         assume (allocated_q[resp_idx] && !responded_q[resp_idx]);
+        assume (!release_before_q);
       end
       if (hold_valid) begin
         assume (allocated_q[hold_idx] && !held_q[hold_idx] && !responded_q[hold_idx]);
@@ -164,6 +202,7 @@ module lam_rbuf_formal
   logic [COUNT_W-1:0] free_count;
   logic [PTR_W-1:0] slot_ptr;
   int unsigned copies;
+  int unsigned owned[NUM_HOSTS];
 
   assign free_push  = dut.free_push;
   assign free_idx   = dut.free_idx;
@@ -172,7 +211,32 @@ module lam_rbuf_formal
   always_comb begin
     slot_ptr = '0;
     copies   = 0;
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      owned[host] = int'(release_reported_q && (release_host_q == HOST_W'(host)));
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        owned[host] += int'(allocated_q[entry] && (owner_q[entry] == HOST_W'(host)));
+      end
+    end
     if (rst_n) begin
+      // host ports: per host, the entries taken in and not reported free
+      // are its allocated entries, and one more while a release waits for
+      // its report, which comes in a cycle without a delivery
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        assert (int'(charged_q[host]) == owned[host]);
+      end
+      if (release_reported_q) begin
+        assert (!resp_valid && free_valid && (free_host == release_host_q));
+      end
+      assert (dut.release_free_q == release_reported_q);
+      if (release_reported_q) begin
+        assert (dut.release_free_host_q == release_host_q);
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (allocated_q[entry]) begin
+          assert (dut.host_q[entry] == owner_q[entry]);
+        end
+      end
+
       // no entry duplicated: an offered entry is not allocated, and a
       // push returns an allocated entry once
       if (avail) begin
@@ -232,6 +296,7 @@ module lam_rbuf_formal
       cover (resp_valid && release_valid && (resp_idx == release_idx));
       cover (release_valid && responded_q[release_idx]);
       cover (resp_valid && held_q[resp_idx] && !release_valid);
+      cover (release_reported_q && alloc && (alloc_host != release_host_q));
     end
   end
 

@@ -107,6 +107,9 @@ module lam_top
   logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0]                        hport_rsp_credit;
   logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0]                        slice_rsp_valid_for_host;
   lam_host_rsp_t  [NUM_SLICES-1:0]                                        slice_rsp_payload;
+  logic           [NUM_SLICES-1:0]                                        slice_hport_free_valid;
+  logic           [NUM_SLICES-1:0][    HOST_W-1:0]                        slice_hport_free_host;
+  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0]                        slice_free_for_host;
 
   // SLICES TO REGISTERS
   logic           [NUM_SLICES-1:0]                                        slice_csr_trace_valid;
@@ -119,8 +122,9 @@ module lam_top
   logic           [NUM_SLICES-1:0]                                        slice_csr_contained;
 
   // RESPONSE ROUTING
-  // Each slice response is steered to the port of its host, and each port
-  // returns its credits to the slice that sent the response.
+  // Each slice response and each request-buffer free is steered to the port
+  // of its host, and each port returns its credits to the slice that sent
+  // the response.
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_rsp_payload
     assign slice_rsp_payload[slice] = slice_hport_rsp[slice].rsp;
   end
@@ -130,6 +134,8 @@ module lam_top
       assign slice_rsp_valid_for_host[host][slice] = slice_hport_rsp_valid[slice]
           && (slice_hport_rsp[slice].host == HOST_W'(host));
       assign hport_slice_rsp_credit[slice][host] = hport_rsp_credit[host][slice];
+      assign slice_free_for_host[host][slice] = slice_hport_free_valid[slice]
+          && (slice_hport_free_host[slice] == HOST_W'(host));
     end
   end
 
@@ -155,7 +161,8 @@ module lam_top
         .sarb_hport_grant      (sarb_hport_grant[host]),
         .slice_hport_rsp_valid (slice_rsp_valid_for_host[host]),
         .slice_hport_rsp       (slice_rsp_payload),
-        .hport_slice_rsp_credit(hport_rsp_credit[host])
+        .hport_slice_rsp_credit(hport_rsp_credit[host]),
+        .slice_hport_free      (slice_free_for_host[host])
     );
   end
 
@@ -275,6 +282,8 @@ module lam_top
         .slice_hport_rsp_valid   (slice_hport_rsp_valid[slice]),
         .slice_hport_rsp         (slice_hport_rsp[slice]),
         .hport_slice_rsp_credit  (hport_slice_rsp_credit[slice]),
+        .slice_hport_free_valid  (slice_hport_free_valid[slice]),
+        .slice_hport_free_host   (slice_hport_free_host[slice]),
         .axi_awvalid             (axi_awvalid[slice]),
         .axi_awready             (axi_awready[slice]),
         .axi_aw                  (axi_aw[slice]),

@@ -26,6 +26,7 @@ module lam_hport_chk
     input logic          [NUM_SLICES-1:0]                    slice_hport_rsp_valid,
     input lam_host_rsp_t [NUM_SLICES-1:0]                    slice_hport_rsp,
     input logic          [NUM_SLICES-1:0]                    hport_slice_rsp_credit,
+    input logic          [NUM_SLICES-1:0]                    slice_hport_free,
     input logic                                              ingress_valid_q,
     input lam_host_req_t                                     ingress_q,
     input logic                                              ingress_leave,
@@ -80,8 +81,7 @@ module lam_hport_chk
     assert property (int'(use_q[slice]) <= CAP);
 
     use_no_underflow_a :
-    assert property (slice_hport_rsp_valid[slice] && !sarb_hport_grant[slice]
-        |-> use_q[slice] != '0);
+    assert property (slice_hport_free[slice] && !sarb_hport_grant[slice] |-> use_q[slice] != '0);
 
     rsp_buffer_room_a :
     assert property (slice_hport_rsp_valid[slice] |-> rsp_in_ready[slice]);
@@ -99,9 +99,24 @@ module lam_hport_chk
   // OUTSTANDING REQUESTS BY TAG
   // A tag is outstanding at the port from leaving the ingress register until
   // the host takes its response, and in a slice from its grant until the
-  // slice answers. A FLUSH is outstanding in both slices.
+  // slice answers. A FLUSH is outstanding in both slices. An entry answered
+  // without a free is kept by the slice until a later free without a
+  // response.
   logic [2**TAG_W-1:0] host_tags_q;
   logic [NUM_SLICES-1:0][2**TAG_W-1:0] slice_tags_q;
+  logic [NUM_SLICES-1:0][USE_W-1:0] kept_q;
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_kept
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        kept_q[slice] <= '0;
+      end else if (slice_hport_rsp_valid[slice] && !slice_hport_free[slice]) begin
+        kept_q[slice] <= kept_q[slice] + 1'b1;
+      end else if (slice_hport_free[slice] && !slice_hport_rsp_valid[slice]) begin
+        kept_q[slice] <= kept_q[slice] - 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,8 +154,12 @@ module lam_hport_chk
     answer_held_tag_m :
     assume property (slice_hport_rsp_valid[slice] |-> slice_tags_q[slice][slice_hport_rsp[slice].tag]);
 
+    // The proof assumes this of the slice.
+    free_of_kept_m :
+    assume property (slice_hport_free[slice] && !slice_hport_rsp_valid[slice] |-> kept_q[slice] != '0);
+
     slice_use_a :
-    assert property (int'(use_q[slice]) == $countones(slice_tags_q[slice]));
+    assert property (int'(use_q[slice]) == $countones(slice_tags_q[slice]) + int'(kept_q[slice]));
 
     // CAP AND RESERVE
     grant_below_cap_a :
@@ -199,7 +218,7 @@ module lam_hport_chk
     held_items = int'(out_valid_q) + int'(flush_active_q);
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       held_items += int'(queue_count[slice]) - int'(flush_in_queue_q[slice]);
-      held_items += int'(use_q[slice]) - int'(flush_in_slice_q[slice]);
+      held_items += int'(use_q[slice]) - int'(kept_q[slice]) - int'(flush_in_slice_q[slice]);
       held_items += int'(rsp_count[slice]) - int'(flush_in_buffer_q[slice]);
     end
   end
@@ -245,6 +264,7 @@ bind lam_hport lam_hport_chk #(
     .slice_hport_rsp_valid (slice_hport_rsp_valid),
     .slice_hport_rsp       (slice_hport_rsp),
     .hport_slice_rsp_credit(hport_slice_rsp_credit),
+    .slice_hport_free      (slice_hport_free),
     .ingress_valid_q       (ingress_valid_q),
     .ingress_q             (ingress_q),
     .ingress_leave         (ingress_leave),

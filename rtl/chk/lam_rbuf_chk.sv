@@ -10,6 +10,7 @@ module lam_rbuf_chk
     input logic                                    rbuf_intake_avail,
     input logic [            IDX_W-1:0]            rbuf_intake_idx,
     input logic                                    intake_rbuf_alloc,
+    input logic [           HOST_W-1:0]            intake_rbuf_host,
     input logic                                    pipe_rbuf_wr_valid,
     input logic [            IDX_W-1:0]            pipe_rbuf_wr_idx,
     input logic                                    pipe_rbuf_rd_valid,
@@ -20,6 +21,10 @@ module lam_rbuf_chk
     input logic [            IDX_W-1:0]            pipe_rbuf_release_idx,
     input logic                                    resp_rbuf_free_valid,
     input logic [            IDX_W-1:0]            resp_rbuf_free_idx,
+    input logic                                    slice_hport_free_valid,
+    input logic [           HOST_W-1:0]            slice_hport_free_host,
+    input logic                                    release_free_q,
+    input logic [           HOST_W-1:0]            release_free_host_q,
     input logic [                  1:0]            free_push,
     input logic [                  1:0][IDX_W-1:0] free_idx,
     input logic [          ENTRIES-1:0]            hold_q,
@@ -140,9 +145,59 @@ module lam_rbuf_chk
   delivered_allocated_a :
   assert property (resp_rbuf_free_valid |-> allocated_q[resp_rbuf_free_idx]);
 
+  // FREES TO THE HOST PORTS
+  // Per host, the entries taken in and not yet reported free are exactly its
+  // allocated entries, and one more while a release waits for its report.
+  logic [ENTRIES-1:0][HOST_W-1:0] owner_q;
+  int charged_q[NUM_HOSTS];
+  int owned[NUM_HOSTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        charged_q[host] <= 0;
+      end
+    end else begin
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        charged_q[host] <= charged_q[host]
+            + int'(intake_rbuf_alloc && (intake_rbuf_host == HOST_W'(host)))
+            - int'(slice_hport_free_valid && (slice_hport_free_host == HOST_W'(host)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (intake_rbuf_alloc) begin
+      owner_q[rbuf_intake_idx] <= intake_rbuf_host;
+    end
+  end
+
+  always_comb begin
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      owned[host] = int'(release_free_q && (release_free_host_q == HOST_W'(host)));
+    end
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (allocated_q[entry]) begin
+        owned[owner_q[entry]] += 1;
+      end
+    end
+  end
+
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_charge
+    charged_exact_a :
+    assert property (charged_q[host] == owned[host]);
+  end
+
+  // A release is reported in a cycle without a delivery.
+  release_report_alone_a :
+  assert property (release_free_q |-> !resp_rbuf_free_valid);
+
   // KNOWN CONTROL
   control_known_a :
-  assert property (!$isunknown({rbuf_intake_avail, free_push, free_count}));
+  assert property (!$isunknown({rbuf_intake_avail, free_push, free_count, slice_hport_free_valid}));
+
+  free_host_known_a :
+  assert property (slice_hport_free_valid |-> !$isunknown(slice_hport_free_host));
 
 endmodule
 
@@ -154,6 +209,7 @@ bind lam_rbuf lam_rbuf_chk #(
     .rbuf_intake_avail      (rbuf_intake_avail),
     .rbuf_intake_idx        (rbuf_intake_idx),
     .intake_rbuf_alloc      (intake_rbuf_alloc),
+    .intake_rbuf_host       (intake_rbuf_payload.host),
     .pipe_rbuf_wr_valid     (pipe_rbuf_wr_valid),
     .pipe_rbuf_wr_idx       (pipe_rbuf_wr_idx),
     .pipe_rbuf_rd_valid     (pipe_rbuf_rd_valid),
@@ -164,6 +220,10 @@ bind lam_rbuf lam_rbuf_chk #(
     .pipe_rbuf_release_idx  (pipe_rbuf_release_idx),
     .resp_rbuf_free_valid   (resp_rbuf_free_valid),
     .resp_rbuf_free_idx     (resp_rbuf_free_idx),
+    .slice_hport_free_valid (slice_hport_free_valid),
+    .slice_hport_free_host  (slice_hport_free_host),
+    .release_free_q         (release_free_q),
+    .release_free_host_q    (release_free_host_q),
     .free_push              (free_push),
     .free_idx               (free_idx),
     .hold_q                 (hold_q),

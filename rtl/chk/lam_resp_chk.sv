@@ -15,6 +15,7 @@ module lam_resp_chk
     input logic                            slice_hport_rsp_valid,
     input lam_slice_rsp_t                  slice_hport_rsp,
     input logic           [ NUM_HOSTS-1:0] hport_slice_rsp_credit,
+    input logic                            pipe_resp_release,
 
     // internal state
     input logic [NUM_HOSTS-1:0] list_valid,
@@ -127,9 +128,12 @@ module lam_resp_chk
 
   // PROGRESS
   // A host with a credit and a waiting response is never passed over for
-  // no one.
+  // no one, except in a cycle with a release.
   work_conserving_a :
-  assert property ((list_valid & has_credit) != '0 |-> pick_valid);
+  assert property ((list_valid & has_credit) != '0 && !pipe_resp_release |-> pick_valid);
+
+  no_pick_at_release_a :
+  assert property (pipe_resp_release |-> !pick_valid);
 
   // KNOWN CONTROL
   control_known_a :
@@ -168,6 +172,7 @@ bind lam_resp lam_resp_chk resp_chk (
     .slice_hport_rsp_valid (slice_hport_rsp_valid),
     .slice_hport_rsp       (slice_hport_rsp),
     .hport_slice_rsp_credit(hport_slice_rsp_credit),
+    .pipe_resp_release     (pipe_resp_release),
     .list_valid            (list_valid_q),
     .has_credit            (has_credit),
     .pick_valid            (pick_valid)

@@ -19,14 +19,22 @@ module lam_top_chk
   localparam int unsigned CREDIT_COUNT_W = $clog2(RSP_CREDITS + 1);
   localparam int unsigned USE_W = $clog2(HOST_CAP + 1);
   localparam int unsigned POOL_W = $clog2(SHARED_ENTRIES + 1);
+  localparam int unsigned RBUF_COUNT_W = $clog2(RBUF_ENTRIES + 2);
 
   // INTERNAL STATE
   // Reached by upward names from the instance that lam_top binds.
   logic [NUM_HOSTS-1:0][NUM_SLICES-1:0][USE_W-1:0] hport_use;
   logic [NUM_SLICES-1:0][POOL_W-1:0] pool_free;
+  logic [NUM_SLICES-1:0][RBUF_COUNT_W-1:0] rbuf_free;
+  logic [NUM_SLICES-1:0] rbuf_avail;
 
   for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_use
     assign hport_use[host] = gen_hport[host].hport.use_q;
+  end
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_rbuf
+    assign rbuf_free[slice]  = gen_slice[slice].slice_unit.u_rbuf.unused_free_count;
+    assign rbuf_avail[slice] = gen_slice[slice].slice_unit.u_rbuf.rbuf_intake_avail;
   end
 
   assign pool_free = sarb.pool_q;
@@ -59,6 +67,31 @@ module lam_top_chk
 
     pool_conserved_a :
     assert property (disable iff (!rst_sync_n) shared_total == SHARED_ENTRIES);
+  end
+
+  // RESERVE IN THE REQUEST BUFFER
+  // Per slice, the request buffer has a free entry for every entry that a
+  // host has left of its reserve, so intake never stalls a host below it.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_reserve
+    int   unused_reserve;
+    logic below_reserve;
+
+    always_comb begin
+      unused_reserve = 0;
+      below_reserve  = 1'b0;
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (int'(hport_use[host][slice]) < HOST_RESERVE) begin
+          unused_reserve += HOST_RESERVE - int'(hport_use[host][slice]);
+          below_reserve = 1'b1;
+        end
+      end
+    end
+
+    reserve_room_a :
+    assert property (disable iff (!rst_sync_n) int'(rbuf_free[slice]) >= unused_reserve);
+
+    intake_open_below_reserve_a :
+    assert property (disable iff (!rst_sync_n) below_reserve |-> rbuf_avail[slice]);
   end
 
   // RESPONSE CREDITS

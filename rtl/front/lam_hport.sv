@@ -34,7 +34,8 @@ module lam_hport
     // SLICE RESPONSES FOR THIS HOST
     input  logic          [NUM_SLICES-1:0] slice_hport_rsp_valid,
     input  lam_host_rsp_t [NUM_SLICES-1:0] slice_hport_rsp,
-    output logic          [NUM_SLICES-1:0] hport_slice_rsp_credit
+    output logic          [NUM_SLICES-1:0] hport_slice_rsp_credit,
+    input  logic          [NUM_SLICES-1:0] slice_hport_free
 );
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -159,8 +160,11 @@ module lam_hport
   end
 
   // REQUEST-BUFFER USE PER SLICE
-  // A grant counts one entry and a response from the slice frees one. Use
-  // above the reserve is drawn from the shared pool counted in the arbiter.
+  // A grant counts one entry, and the slice's report of a freed entry
+  // uncounts one. A READ answered with a read error keeps its entry past its
+  // response until its poison rewrite has its write response, so the count
+  // follows the frees and not the responses. Use above the reserve is drawn
+  // from the shared pool counted in the arbiter.
   logic [NUM_SLICES-1:0][USE_W-1:0] use_q;
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_use
@@ -168,7 +172,7 @@ module lam_hport
     logic use_down;
 
     assign use_up   = sarb_hport_grant[slice];
-    assign use_down = slice_hport_rsp_valid[slice];
+    assign use_down = slice_hport_free[slice];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -181,7 +185,7 @@ module lam_hport
     assign hport_sarb_valid[slice] = queue_out_valid[slice] && (use_q[slice] < USE_CAP);
     assign hport_sarb_shared[slice] = (use_q[slice] >= USE_RESERVE);
 
-    // A grant and a response in one cycle leave the shared use unchanged.
+    // A grant and a free in one cycle leave the shared use unchanged.
     assign hport_sarb_release[slice] = use_down
         && ((use_q[slice] > USE_RESERVE) || ((use_q[slice] == USE_RESERVE) && use_up));
   end

@@ -43,8 +43,13 @@ module lam_rbuf
     input logic [IDX_W-1:0] pipe_rbuf_release_idx,
 
     // response delivered
-    input logic             resp_rbuf_free_valid,
-    input logic [IDX_W-1:0] resp_rbuf_free_idx,
+    input logic              resp_rbuf_free_valid,
+    input logic [ IDX_W-1:0] resp_rbuf_free_idx,
+    input logic [HOST_W-1:0] resp_rbuf_free_host,
+
+    // entry freed, to the host ports
+    output logic              slice_hport_free_valid,
+    output logic [HOST_W-1:0] slice_hport_free_host,
 
     // request record has left the slice
     input logic             pipe_rbuf_done_valid,
@@ -146,6 +151,30 @@ module lam_rbuf
 
   assign rbuf_issue_host = host_q[issue_rbuf_host_idx];
   assign rbuf_miss_host  = host_q[miss_rbuf_host_idx];
+
+  // FREES TO THE HOST PORTS
+  // A free at response delivery is reported with the response. A free at a
+  // release is reported one cycle later, a cycle in which the response stage
+  // delivers nothing, so the host ports see at most one free per cycle.
+  logic              release_free_q;
+  logic [HOST_W-1:0] release_free_host_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_free_q <= 1'b0;
+    end else begin
+      release_free_q <= free_push[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_push[1]) begin
+      release_free_host_q <= host_q[pipe_rbuf_release_idx];
+    end
+  end
+
+  assign slice_hport_free_valid = free_push[0] || release_free_q;
+  assign slice_hport_free_host  = release_free_q ? release_free_host_q : resp_rbuf_free_host;
 
   // WAITER LINKS
   // A link is written when a waiter is appended behind the entry and read

@@ -15,6 +15,9 @@ module lam_resp
     input logic           [RBUF_IDX_W-1:0] wdone_resp_idx,
     input lam_slice_rsp_t                  wdone_resp,
 
+    // poison-rewrite release in the request buffer
+    input logic pipe_resp_release,
+
     // request-buffer release
     output logic                  resp_rbuf_free_valid,
     output logic [RBUF_IDX_W-1:0] resp_rbuf_free_idx,
@@ -187,16 +190,21 @@ module lam_resp
 
   // HOST PICK
   // Deliver 1: round-robin among hosts with a credit and a waiting
-  // response, and the payload RAM read of the picked head.
+  // response, and the payload RAM read of the picked head. Nothing is picked
+  // in a cycle with a release, because the request buffer reports the entry
+  // that it frees to the host ports in the next cycle, the delivery cycle.
   logic [NUM_HOSTS-1:0] grant;
   logic [   HOST_W-1:0] pick_host;
+  logic [NUM_HOSTS-1:0] pick_request;
+
+  assign pick_request = pipe_resp_release ? '0 : (list_valid_q & has_credit);
 
   lam_rr_arb #(
       .N(NUM_HOSTS)
   ) host_arb (
       .clk         (clk),
       .rst_n       (rst_n),
-      .request     (list_valid_q & has_credit),
+      .request     (pick_request),
       .grant_enable(1'b1),
       .grant_valid (pick_valid),
       .grant       (grant),

@@ -32,6 +32,8 @@ module lam_slice
     output logic                           slice_hport_rsp_valid,
     output lam_slice_rsp_t                 slice_hport_rsp,
     input  logic           [NUM_HOSTS-1:0] hport_slice_rsp_credit,
+    output logic                           slice_hport_free_valid,
+    output logic           [   HOST_W-1:0] slice_hport_free_host,
 
     // AXI4 manager
     output logic        axi_awvalid,
@@ -346,6 +348,9 @@ module lam_slice
       .pipe_rbuf_release_idx  (pipe_rbuf_release_idx),
       .resp_rbuf_free_valid   (resp_rbuf_free_valid),
       .resp_rbuf_free_idx     (resp_rbuf_free_idx),
+      .resp_rbuf_free_host    (slice_hport_rsp.host),
+      .slice_hport_free_valid (slice_hport_free_valid),
+      .slice_hport_free_host  (slice_hport_free_host),
       .pipe_rbuf_done_valid   (pipe_rbuf_done_valid),
       .pipe_rbuf_done_idx     (pipe_rbuf_done_idx),
       .xtbl_slice_snapshot    (xtbl_slice_snapshot),
@@ -749,6 +754,7 @@ module lam_slice
       .wdone_resp_valid      (wdone_resp_valid),
       .wdone_resp_idx        (wdone_resp_idx),
       .wdone_resp            (wdone_resp),
+      .pipe_resp_release     (pipe_rbuf_release_valid),
       .resp_rbuf_free_valid  (resp_rbuf_free_valid),
       .resp_rbuf_free_idx    (resp_rbuf_free_idx),
       .slice_hport_rsp_valid (slice_hport_rsp_valid),
