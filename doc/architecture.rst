@@ -112,7 +112,8 @@ The table below lists what passes between units.
        drained level of an update
    * - lam_slice to lam_hport
      - One response per cycle, sent only against a response credit of the
-       host (two per host per slice)
+       host (two per host per slice), and one request-buffer free per cycle
+       with its host
    * - lam_hport to lam_slice
      - Response credit returns, one pulse per response taken
    * - lam_slice to lam_csr
@@ -242,14 +243,23 @@ Request buffer and credits
 Each slice has 256 request-buffer entries. A host holds at most 96 of them in
 a slice, and 8 per slice are reserved for it. The other 192 form a shared
 pool, which lam_sarb counts. lam_hport counts the host's use in each slice
-from grants and responses, and presents a request only while the host is
-under its reserve, or under its cap with a shared entry free. lam_sarb makes
-at most one grant per slice per cycle and updates the counts in that cycle,
-so the pool cannot be overdrawn.
+from grants and the frees that the slice reports, and presents a request only
+while the host is under its reserve, or under its cap with a shared entry
+free. lam_sarb makes at most one grant per slice per cycle and updates the
+counts in that cycle, so the pool cannot be overdrawn.
 
-An entry is held from Intake 1 until its response leaves the slice. The slice
-sends a response only when it holds a credit for that host, and each slice
-starts with two credits per host. A host that stops taking responses
+An entry is held from Intake 1 until its response leaves the slice, and
+lam_rbuf reports the free to the host's port with the response. A READ miss
+answered with a read error keeps its entry for its poison rewrite, and if the
+rewrite's write response comes after the response, the entry is freed then.
+lam_rbuf reports that free one cycle after the write response, and lam_resp
+picks no host in the cycle of the write response, so a slice reports at most
+one free per cycle and such a report never meets a response. The port's count
+thus covers every entry that the slice holds for the host, and a host below
+its reserve always finds a free entry.
+
+The slice sends a response only when it holds a credit for that host, and each
+slice starts with two credits per host. A host that stops taking responses
 therefore fills only its entries and throttles only itself.
 
 The port holds a request whose tag is still outstanding until that tag's

@@ -604,15 +604,18 @@ per line, and requests to other lines of the slice are served in between.
 Flow control
 ------------
 
-Each slice has 256 request-buffer entries. A host has 8 reserved in each
-slice and may use at most 96 in a slice. The other 192 of each slice form a
-shared pool. An entry is taken when the slice arbiter grants the request and
-is freed when its response leaves the slice for the host port, and a FLUSH
-holds one in each slice. The port holds up to three more requests of the host
-ahead of the grant (an ingress register and a queue of two per slice) and up
-to three responses behind the slice (a buffer of two per slice and the output
-register). A host that stops taking responses can therefore have up to 102
-accepted and unanswered requests for one slice.
+Each slice has 256 request-buffer entries. A host has 8 reserved in each slice
+and may use at most 96 in a slice. The other 192 of each slice form a shared
+pool. An entry is taken when the slice arbiter grants the request and is freed
+when its response leaves the slice for the host port, and a FLUSH holds one in
+each slice. A READ miss answered with a read error keeps its entry until the
+later of its response and its poison rewrite's write response, and the entry
+counts against the host's reserve, cap and the shared pool until then. The
+port holds up to three more requests of the host ahead of the grant (an
+ingress register and a queue of two per slice) and up to three responses
+behind the slice (a buffer of two per slice and the output register). A host
+that stops taking responses can therefore have up to 102 accepted and
+unanswered requests for one slice.
 
 ``host_req_ready[h]`` may depend on the slice that the presented request
 addresses (PA[6], or both slices for FLUSH). It can drop when the host's use
