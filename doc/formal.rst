@@ -270,10 +270,12 @@ Request buffer
 
 ``formal/lam_rbuf_formal.sv`` instantiates ``lam_rbuf`` with 8 entries
 through its ``ENTRIES`` parameter, which defaults to the 256 of the package.
-The request RAM, hosts, links and drain tracking get constant inputs. The
-harness keeps, per entry, whether it is allocated, whether its response has
-been delivered and whether a poison-rewrite hold is placed on it. An entry is
-returned by whichever comes last of its response and the release of its hold.
+The request RAM, links and drain tracking get constant inputs, and the host of
+each allocation is free. The harness keeps, per entry, whether it is
+allocated, its host, whether its response has been delivered and whether a
+poison-rewrite hold is placed on it. An entry is returned by whichever comes
+last of its response and the release of its hold. Per host it counts the
+entries taken in and not yet reported free to the host ports.
 
 .. list-table::
    :header-rows: 1
@@ -294,22 +296,30 @@ returned by whichever comes last of its response and the release of its hold.
        the allocated count is always 8, and an entry is offered whenever one
        is free.
      - ``no_entry_stranded_a``, ``no_loss_a``, ``offer_while_free_a``
+   * - Frees to the host ports
+     - Per host, the entries taken in and not yet reported free are its
+       allocated entries, and one more while the free at a release waits for
+       its report. That report comes in a cycle without a delivery.
+     - ``charged_exact_a``, ``release_report_alone_a``
 
 For the induction step the harness asserts that the unit's hold and
-delivered bits match the shadow and that the free list holds every
-unallocated entry exactly once.
+delivered bits, its hosts of allocated entries and its waiting report match
+the shadow, and that the free list holds every unallocated entry exactly
+once.
 
 The harness assumes of the slice that intake takes an entry only while one is
 offered, that a response is delivered once per allocation, that a hold is
 placed on an allocated entry before its response and not in the cycle of its
-response, and that a release comes only for a held entry, after its hold. The
-checker states the first as ``alloc_when_free_a`` and the release rule as
+response, that a release comes only for a held entry, after its hold, and
+that no response is delivered in the cycle after a release. The checker
+states the first as ``alloc_when_free_a`` and the release rule as
 ``release_held_a``, and assumes the response rules as ``one_response_m`` and
-``hold_before_response_m``, so the simulator checks all of them.
+``hold_before_response_m``. ``no_pick_at_release_a`` in ``lam_resp_chk``
+states the last, so the simulator checks all of them.
 
-Not proved here: the 256-entry size, the request RAM, the host table, the
-waiter links and the drain tracking. The assumptions are not proved of the
-intake, the issue stage and the response unit.
+Not proved here: the 256-entry size, the request RAM, the waiter links and the
+drain tracking. The assumptions are not proved of the intake, the issue stage
+and the response unit.
 
 Host ports and slice arbiter
 ----------------------------
@@ -317,12 +327,14 @@ Host ports and slice arbiter
 ``formal/lam_hport_formal.sv`` instantiates two ``lam_hport`` and one
 ``lam_sarb``. The port takes its cap and reserve, and the arbiter its host
 count, request-buffer size and reserve, as parameters whose defaults are the
-package's 96, 8, eight hosts and 256 entries. The harness models each slice
-as a store of the requests granted to it and not yet answered. A slice
-answers only a request it holds, only while it has a response credit for the
-host, and one host per cycle. The hosts' requests, the responses' contents,
-the extent, cache-set and lock-set holds, the slices' ready and the hosts' response ready are
-free.
+package's 96, 8, eight hosts and 256 entries. The harness models each slice as
+a store of the requests granted to it and not yet answered, and counts the
+entries granted and not yet freed. A slice answers only a request it holds,
+only while it has a response credit for the host, and one host per cycle. It
+frees an entry of one host per cycle, with the entry's response or, for an
+entry kept past its response, in a later cycle without one. The hosts'
+requests, the responses' contents, the extent, cache-set and lock-set holds,
+the slices' ready and the hosts' response ready are free.
 
 Two shapes are proved. As in the design, a host's cap is larger than its
 reserve and the caps of both hosts together exceed the request buffer. Unlike
@@ -366,7 +378,7 @@ pool is reached with two hosts.
      - Simulation assertions
    * - Cap
      - A host never holds more than its cap of a slice's entries, counted
-       from grant to response, and the port's use count equals that number.
+       from grant to free, and the port's use count equals that number.
      - ``use_at_most_cap_a``, ``grant_below_cap_a``, ``slice_use_a``
    * - Reserve
      - The entries held in a slice never exceed its request buffer. The free
@@ -388,8 +400,9 @@ that the two queues of a slice hold the same number of requests, and, in
 ``tags``, that each outstanding tag is held in exactly one place: a queue, a
 slice, a response buffer or the output register.
 
-The checker assumes the tag rule of the slices as ``answer_held_tag_m``. The
-credit rule is checked in ``lam_top_chk``.
+The checker assumes the tag rule of the slices as ``answer_held_tag_m`` and
+the rule that a free without a response is for a kept entry as
+``free_of_kept_m``. The credit rule is checked in ``lam_top_chk``.
 
 Not proved here:
 
@@ -401,11 +414,12 @@ Not proved here:
   answers by tag, which is what ``answer_held_tag_m`` checks in simulation.
 * Progress of the arbiter, and the extent, cache-set and lock-set holds,
   which are left free.
-* The request buffer's own occupancy. The proof counts entries from grant to
-  response, as the specification does. The request buffer takes an entry at
-  Intake 1 and can keep it after the response for a poison rewrite, so it can
-  hold more entries than the host ports count. Intake then waits for a free
-  entry, which holds every host of the slice, also one below its reserve.
+* That the request buffer has a free entry for a host below its reserve.
+  The request-buffer proof shows that its reported frees match each host's
+  entries, and this proof that the ports count an entry until its free is
+  reported, but the step between them (a grant reaches Intake 1 later) is
+  checked only in simulation, by ``reserve_room_a`` and
+  ``intake_open_below_reserve_a`` in ``lam_top_chk``.
 
 Write slots of the memory manager
 ---------------------------------
@@ -578,33 +592,33 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
    * - ``lam_rbuf`` ``prove``
      - Request buffer, 8 entries
      - Induction, k = 1
-     - 161 s
-     - 39 s
+     - 159 s
+     - 62 s
    * - ``lam_rbuf`` ``cover``
      - Request buffer, 8 entries
-     - Cover, 6 of 6 within 20 cycles
-     - 6 s
-     - 2 s
+     - Cover, 7 of 7 within 20 cycles
+     - 5 s
+     - 3 s
    * - ``lam_hport`` ``prove_tags``
      - 2 host ports, cap 3, reserve 1, 4 entries
      - Induction, k = 1
-     - 278 s
-     - 74 s
+     - 82 s
+     - 79 s
    * - ``lam_hport`` ``prove_flush``
      - 2 host ports, cap 4, reserve 2, 6 entries
      - Induction, k = 1
-     - 36 s
-     - 11 s
+     - 15 s
+     - 12 s
    * - ``lam_hport`` ``cover_tags``
      - 2 host ports, cap 3, reserve 1, 4 entries
-     - Cover, 6 of 6 within 16 cycles
-     - 198 s
-     - 73 s
+     - Cover, 7 of 7 within 16 cycles
+     - 207 s
+     - 102 s
    * - ``lam_hport`` ``cover_flush``
      - 2 host ports, cap 4, reserve 2, 6 entries
-     - Cover, 7 of 7 within 16 cycles
-     - 49 s
-     - 36 s
+     - Cover, 8 of 8 within 16 cycles
+     - 56 s
+     - 42 s
    * - ``lam_mreq_wr`` ``prove``
      - Write slots, 4 slots, 2 reserved
      - Induction, k = 1
@@ -624,7 +638,9 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
 The times are from one run of ``make formal`` on the shared 8-core machine
 while other jobs kept its load between 15 and 45, so the wall times are
 several times what an idle machine gives. The whole run took 21 minutes of
-wall time and 7.9 minutes of processor time, one task at a time. Tools were
+wall time and 7.9 minutes of processor time, one task at a time. The six rows
+of ``lam_rbuf`` and ``lam_hport`` are from a later run of those tasks alone,
+two at a time, after the host ports began to count an entry until its free. Tools were
 Yosys 0.69, SBY 0.68, Bitwuzla 0.8.2 and Yices 2.7.0.
 
 With the new assertions bound, ``make test`` on the default build (seed 1)
@@ -634,7 +650,9 @@ on main without these changes.
 We checked the new harnesses with deliberate test faults, each one line
 changed in a copy of the unit that is not part of the repository. Each fault
 fails its prove task in the induction step. We did not search for a trace
-from reset.
+from reset. The two ``lam_rbuf`` faults and the reserve fault of
+``lam_hport`` were run again after the host ports began to count an entry
+until its free, and the others were not.
 
 .. list-table:: Deliberate test faults
    :header-rows: 1
@@ -652,8 +670,11 @@ from reset.
    * - ``lam_rbuf``
      - A response in the cycle of its release is not pushed
      - ``prove`` fails
+   * - ``lam_rbuf``
+     - The free at a release is reported with the host of the response
+     - ``prove`` fails
    * - ``lam_hport``
-     - A response at the reserve in the cycle of a grant returns no shared
+     - A free at the reserve in the cycle of a grant returns no shared
        entry
      - ``prove_flush`` fails
    * - ``lam_hport``
