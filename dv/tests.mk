@@ -32,6 +32,7 @@ DV_TESTS := \
   hot_fp_line \
   target_mixed_issue \
   reserved_write_slots \
+  reserve_with_held_entries \
   line_states \
   fp_result_classes \
   fp_results_directed \

@@ -986,6 +986,98 @@ class reserved_write_slots_test extends lam_model_test;
   endtask
 endclass
 
+// READ misses of four hosts fail, and slow write responses hold their
+// poison rewrites, so each keeps its request-buffer entry after its
+// response. Requests of seven hosts queued behind those lines then take
+// every other entry they may. The last host, idle until now, must still
+// get its reserve in slice 0 and its answers long before the rewrites end.
+class reserve_with_held_entries_test extends lam_model_test;
+  localparam int unsigned Failing = 64;
+  localparam int unsigned FailingHosts = 4;
+  localparam int unsigned Waiters = 40;  // per host
+  localparam int unsigned LocksPerSet = 4;
+  localparam int unsigned SlowResponse = 2500;
+  localparam int unsigned AnswerLimit = 300;  // cycles from issue to response
+  localparam int unsigned LastHost = NUM_HOSTS - 1;
+
+  virtual task run();
+    line_t failing[$];
+    line_t own[$];
+    int unsigned per_lock_set[LOCK_SETS];
+    lam_probe reads[$];
+    lam_probe waiters[$];
+    lam_probe last[$];
+    longint unsigned sent;
+    longint unsigned first_b = 0;
+    int unsigned held = 0;
+
+    begin_test();
+    set_latency(30);
+
+    // failing lines and the last host's lines, with lock ways to spare
+    for (int index = 0; failing.size() + own.size() < Failing + HOST_RESERVE; index++) begin
+      line_t line = make_line(0, index % 32, 16'h2900 + index / 32);
+      int unsigned lock_set = lock_set_of(line);
+      if (failing.size() < Failing) begin
+        if (per_lock_set[lock_set] >= LocksPerSet) continue;
+        failing.push_back(line);
+      end else begin
+        if (per_lock_set[lock_set] > LocksPerSet) continue;
+        own.push_back(line);
+      end
+      per_lock_set[lock_set]++;
+    end
+
+    // failing READs answer at once, their rewrites wait for write responses
+    env.mem.write_extra_latency = SlowResponse;
+    foreach (failing[i]) begin
+      env.mem.read_err_lines[failing[i]] = 1;
+      reads.push_back(issue(i % FailingHosts, read_req(failing[i])));
+    end
+    foreach (reads[i]) wait_done(reads[i], 1000);
+
+    // requests behind the held lines from every host but the last
+    for (int host = 0; host < LastHost; host++) begin
+      for (int i = 0; i < Waiters; i++) begin
+        waiters.push_back(issue(host, read_req(failing[(host * Waiters + i) % Failing])));
+      end
+    end
+    step(600);
+    for (int host = 0; host < LastHost; host++) held += env.sb.in_use[host][0];
+    $display("hosts 0 to %0d: %0d requests unanswered in slice 0, %0d READs keep their entries", LastHost - 1, held,
+             Failing);
+    check(held + Failing >= RBUF_ENTRIES - HOST_RESERVE,
+          $sformatf("only %0d requests and %0d kept entries in slice 0, so the request buffer was never near full",
+                    held, Failing));
+
+    // the last host's reserve
+    sent = now();
+    foreach (own[i]) last.push_back(issue(LastHost, read_req(own[i])));
+    foreach (last[i]) wait_done(last[i], AnswerLimit);
+    foreach (failing[i]) begin
+      if (count_of(failing[i], "b") > 0 && (first_b == 0 || event_cycle(failing[i], "b", 0) < first_b))
+        first_b = event_cycle(failing[i], "b", 0);
+    end
+    foreach (last[i]) begin
+      expect_rsp(last[i], ST_OK, 0, "within the reserve");
+      if (last[i].responded) begin
+        check(last[i].response_cycle - sent <= AnswerLimit,
+              $sformatf("host %0d READ line 0x%0h answered %0d cycles after it was sent, at most %0d allowed", LastHost,
+                        own[i], last[i].response_cycle - sent, AnswerLimit));
+        check(first_b == 0 || last[i].response_cycle < first_b,
+              $sformatf("host %0d READ line 0x%0h answered at %0d, after the first rewrite's write response at %0d",
+                        LastHost, own[i], last[i].response_cycle, first_b));
+        note("last host answer after send", int'(last[i].response_cycle - sent));
+      end
+    end
+
+    wait_quiet();
+    env.mem.write_extra_latency = 0;
+    foreach (reads[i]) expect_rsp(reads[i], ST_MEM_ERR, 1);
+    foreach (waiters[i]) expect_rsp(waiters[i], ST_OK, 1, "behind the poison rewrite");
+  endtask
+endclass
+
 // M10: a WRITE miss whose writes keep failing completes with a memory error
 // after one attempt, and leaves memory and poison as they were. A writeback
 // that fails on both attempts puts its slice in containment, and every
@@ -1396,6 +1488,7 @@ function automatic lam_test create_model_test(string name);
     "flush_retry_ahead_of_held_write": begin flush_retry_ahead_of_held_write_test t = new(); return t; end
     "read_errors_without_write_slot": begin read_errors_without_write_slot_test t = new(); return t; end
     "reserved_write_slots": begin reserved_write_slots_test t = new(); return t; end
+    "reserve_with_held_entries": begin reserve_with_held_entries_test t = new(); return t; end
     "writes_failing_twice": begin writes_failing_twice_test t = new(); return t; end
     "write_miss_error": begin write_miss_error_test t = new(); return t; end
     "eviction_issue_distance": begin eviction_issue_distance_test t = new(); return t; end
