@@ -29,6 +29,13 @@ DV_TESTS := \
   target_hit_latency target_hot_line target_stream target_accuracy posted_stream \
   plru_victims \
   plru_locked_handoff \
+  flush_behind_full_lock_set \
+  crossed_full_lock_sets \
+  poison_holds_fill_request_buffer \
+  containment_meets_flush \
+  extent_update_behind_held \
+  response_stall_reserve_flush \
+  progress_storm \
   hot_fp_line \
   target_mixed_issue \
   reserved_write_slots \

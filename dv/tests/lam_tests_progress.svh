@@ -1,0 +1,459 @@
+// PROGRESS UNDER HELD REQUESTS
+
+// Steps shared by the cases below: lines of one lock set, and slow misses
+// that keep a lock set flagged as nearly full.
+class lam_progress_test extends lam_model_test;
+  localparam int unsigned SlowCycles = 600;  // keeps the filling misses' locks
+  localparam int unsigned HeldWays = LOCK_WAYS - 1;  // enough to flag a set
+
+  function void lock_set_lines(ref line_t lines[$], input int unsigned slice, int unsigned lock_set,
+                               int unsigned count, int unsigned extent = 0);
+    while (lines.size() < count) begin
+      int unsigned index = next_index++;
+      line_t line = make_line(slice, index % sets(), index, extent);
+      if (lock_set_of(line) == lock_set) lines.push_back(line);
+    end
+  endfunction
+
+  // READ misses from the given hosts, one line each in turn.
+  function void send_reads(line_t lines[$], logic [NUM_HOSTS-1:0] hosts);
+    int unsigned host = 0;
+    foreach (lines[i]) begin
+      while (!hosts[host]) host = (host + 1) % NUM_HOSTS;
+      void'(issue(host, read_req(lines[i])));
+      host = (host + 1) % NUM_HOSTS;
+    end
+  endfunction
+
+  // READ misses from the given hosts take the lock ways of their lines for
+  // about SlowCycles. Returns once every one of them has sent its AR.
+  task automatic fill_lock_set(line_t lines[$], logic [NUM_HOSTS-1:0] hosts);
+    int unsigned saved = env.mem.latency_min;
+    set_latency(SlowCycles);
+    send_reads(lines, hosts);
+    foreach (lines[i]) wait_count(lines[i], "ar", 1);
+    set_latency(saved);
+  endtask
+
+  // cycle of the first read return among the lines
+  function longint unsigned first_return(line_t lines[$]);
+    longint unsigned first = 0;
+    foreach (lines[i]) begin
+      longint unsigned cycle = event_cycle(lines[i], "r");
+      if (cycle != 0 && (first == 0 || cycle < first)) first = cycle;
+    end
+    return first;
+  endfunction
+
+  // Memory holds the line's first elements as the F32 value.
+  task automatic seed_f32(line_t line, logic [31:0] value);
+    void'(issue(0, write_req(line, f32_line(value))));
+  endtask
+endclass
+
+// A host's head request waits at the arbiter for a nearly full lock set.
+// Its next request to that slice waits in the port's ingress register, and
+// its posted add to the other slice and its FLUSH wait behind that. Every
+// request must complete once the set drains, and at the FLUSH response
+// memory must hold both posted adds.
+class flush_behind_full_lock_set_test extends lam_progress_test;
+  virtual task run();
+    line_t held[$];
+    line_t later[$];
+    line_t reduced[NUM_SLICES];
+    lam_probe head;
+    lam_probe posted[NUM_SLICES];
+    lam_probe flush;
+    lam_probe behind;
+
+    begin_test();
+    set_latency(30);
+    for (int lock_set = 3; lock_set < LOCK_SETS; lock_set += 6) begin
+      int unsigned index = next_index++;
+      held.delete();
+      later.delete();
+      foreach (reduced[s]) begin
+        reduced[s] = make_line(s, index % sets(), index);
+        seed_f32(reduced[s], F32_ONE);
+      end
+      wait_quiet();
+
+      lock_set_lines(held, 0, lock_set, HeldWays);
+      lock_set_lines(later, 0, lock_set, HeldWays + 3);
+      fill_lock_set(held, 8'b1111_1110);
+
+      // the head and the request behind it go to the nearly full set
+      head = issue(0, read_req(later[HeldWays]));
+      void'(issue(0, fetch_add_req(later[HeldWays + 1], 0, 1)));
+      void'(issue(0, read_req(later[HeldWays + 2])));
+      posted[0] = issue(0, fadd_req(reduced[0], ET_F32, 64'(F32_TWO), 8));
+      posted[1] = issue(0, fadd_req(reduced[1], ET_F32, 64'(F32_TWO), 8));
+      flush = issue(0, flush_req(reduced[0], 2 * LINE_BYTES));
+      behind = issue(0, read_req(make_line(1, index % sets(), index + 1)));
+
+      // the other hosts keep sending to the set and to the other slice
+      for (int i = 0; i < HeldWays; i++) begin
+        void'(issue(1 + i % 7, fetch_add_req(later[i], 1, 1)));
+        void'(issue(1 + (i + 3) % 7, read_req(make_line(1, i, 16'h5F00 + index))));
+      end
+
+      wait_done(flush, 4 * SlowCycles);
+      expect_rsp(flush, ST_OK, 0);
+      expect_memory_f32(reduced[0], F32_THREE, 8, "at the FLUSH response");
+      expect_memory_f32(reduced[1], F32_THREE, 8, "at the FLUSH response");
+      check(posted[1].accepted && first_return(held) != 0 && posted[1].accept_cycle > first_return(held),
+            "the posted add to slice 1 was not held behind the request waiting for the lock set");
+      wait_quiet();
+      expect_rsp(head, ST_OK, -1, "held at the full lock set");
+      expect_rsp(behind, ST_OK, 0, "behind the FLUSH");
+      if (posted[1].accepted && head.accepted)
+        note("held head accepted to slice 1 add accepted", int'(posted[1].accept_cycle - head.accept_cycle));
+    end
+  endtask
+endclass
+
+// Host 0's granted misses fill a lock set in slice 1 and host 1's fill one
+// in slice 0. Each host then sends to the set that the other filled, with
+// requests to its own set's slice and a FLUSH queued behind. Neither host's
+// held head may wait on the other's held requests.
+class crossed_full_lock_sets_test extends lam_progress_test;
+  virtual task run();
+    line_t filled[NUM_SLICES][$];
+    line_t wanted[NUM_SLICES][$];
+    lam_probe flush[2];
+    lam_probe last[2];
+    lam_probe own[2];
+
+    begin_test();
+    set_latency(30);
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      lock_set_lines(filled[s], s, 5 + 4 * s, HeldWays);
+      lock_set_lines(wanted[s], s, 5 + 4 * s, 3);
+    end
+
+    // host 1 fills slice 0's set and host 0 fills slice 1's
+    set_latency(SlowCycles);
+    send_reads(filled[0], 8'b0000_0010);
+    send_reads(filled[1], 8'b0000_0001);
+    foreach (filled[s]) foreach (filled[s][i]) wait_count(filled[s][i], "ar", 1);
+    set_latency(30);
+
+    for (int host = 0; host < 2; host++) begin
+      int unsigned wait_slice = host;  // the slice whose set the other host filled
+      foreach (wanted[wait_slice][i]) void'(issue(host, fetch_add_req(wanted[wait_slice][i], host, 1)));
+      own[host] = issue(host, fetch_add_req(make_line(1 - wait_slice, 2, 16'h5E00 + host), 0, 1));
+      flush[host] = issue(host, flush_req(make_line(0, 2, 16'h5E00 + host), 2 * LINE_BYTES));
+      last[host] = issue(host, read_req(make_line(1 - wait_slice, 3, 16'h5E10 + host)));
+    end
+
+    foreach (flush[host]) begin
+      wait_done(flush[host], 4 * SlowCycles);
+      expect_rsp(flush[host], ST_OK, 0);
+    end
+    wait_quiet();
+    foreach (last[host]) expect_rsp(last[host], ST_OK, 0, "behind the FLUSH");
+    foreach (own[host])
+      check(own[host].accepted && own[host].accept_cycle > first_return(filled[host]),
+            $sformatf("host %0d: the request to slice %0d was not held behind the one waiting in slice %0d", host,
+                      1 - host, host));
+  endtask
+endclass
+
+// Two hosts stop taking responses and hold their cap of entries in slice 0,
+// and READ misses that fail keep their entries for poison rewrites whose
+// write responses are slow. The request buffer fills although the ports
+// count free entries, so intake waits. A host with its reserve unused must
+// still complete once the rewrites answer, before the stopped hosts resume.
+class poison_holds_fill_request_buffer_test extends lam_progress_test;
+  localparam int unsigned PerLockSet = 5;
+  localparam int unsigned SlowResponse = 1500;
+
+  virtual task run();
+    line_t hot[$];
+    line_t failing[$];
+    int unsigned per_lock_set[LOCK_SETS];
+    lam_probe reads[$];
+    lam_probe reserve[$];
+    longint unsigned start_cycle;
+    longint unsigned done_cycle = 0;
+
+    begin_test();
+    set_latency(30);
+    for (int i = 0; i < 2; i++) hot.push_back(make_line(0, i, 16'h5D00));
+    foreach (hot[i]) void'(issue(0, fetch_add_req(hot[i], 0, 1)));
+    for (int index = 0; failing.size() < PerLockSet * (LOCK_SETS - 2); index++) begin
+      line_t line = make_line(0, index % sets(), 16'h5D10 + index / sets());
+      int unsigned lock_set = lock_set_of(line);
+      if (per_lock_set[lock_set] >= PerLockSet || lock_set inside {lock_set_of(hot[0]), lock_set_of(hot[1])})
+        continue;
+      per_lock_set[lock_set]++;
+      failing.push_back(line);
+    end
+    wait_quiet();
+
+    // hosts 0 and 1 hold their cap of entries
+    for (int host = 0; host < 2; host++) begin
+      env.hosts[host].rsp_stopped = 1'b1;
+      for (int i = 0; i < HOST_CAP + 8; i++) void'(issue(host, read_req(hot[host])));
+    end
+    wait_cycles(600);
+
+    // failing READs from hosts 2 to 6 leave their entries held
+    env.mem.write_extra_latency = SlowResponse;
+    foreach (failing[i]) begin
+      env.mem.read_err_lines[failing[i]] = 1;
+      reads.push_back(issue(2 + i % 5, read_req(failing[i])));
+    end
+    wait_cycles(400);
+
+    // host 7 has used none of its reserve
+    start_cycle = now();
+    for (int i = 0; i < HOST_RESERVE; i++) reserve.push_back(issue(7, read_req(hot[i % 2])));
+    foreach (reserve[i]) begin
+      wait_done(reserve[i], 4 * SlowResponse);
+      if (reserve[i].responded && reserve[i].response_cycle > done_cycle) done_cycle = reserve[i].response_cycle;
+    end
+    if (done_cycle != 0)
+      $display("host 7: %0d READs answered %0d cycles after they were sent, with hosts 0 and 1 stopped",
+               HOST_RESERVE, done_cycle - start_cycle);
+
+    foreach (env.hosts[host]) env.hosts[host].rsp_stopped = 1'b0;
+    wait_quiet();
+    env.mem.write_extra_latency = 0;
+    foreach (reads[i]) expect_rsp(reads[i], ST_MEM_ERR, 1);
+    foreach (failing[i]) reads[i] = issue(i % NUM_HOSTS, read_req(failing[i]));
+    wait_quiet();
+    foreach (failing[i]) expect_rsp(reads[i], ST_OK, 1, "read again");
+  endtask
+endclass
+
+// A line's writes always fail while it holds host 0's reductions, and
+// waiters from every host queue on it. Host 0's FLUSH writes it back twice
+// and fails, so the slice enters containment while the waiters, a second
+// FLUSH and requests to a nearly full lock set are still in flight. All must
+// complete, and a reset in mid-traffic must end the containment.
+class containment_meets_flush_test extends lam_progress_test;
+  virtual task run();
+    int unsigned set;
+    line_t line;
+    line_t held[$];
+    line_t later[$];
+    lam_probe flush[2];
+    lam_probe waiters[$];
+    lam_probe reader;
+    lam_probe after;
+    logic [APB_DATA_W-1:0] status;
+
+    begin_test();
+    set_latency(30);
+    take_set(0, set);
+    line = fresh_line(0, set);
+    seed_f32(line, F32_ONE);
+    wait_quiet();
+    void'(issue(0, fadd_req(line, ET_F32, 64'(F32_TWO), 8)));
+    wait_quiet();
+
+    lock_set_lines(held, 0, lock_set_of(line) ^ 1, HeldWays);
+    lock_set_lines(later, 0, lock_set_of(line) ^ 1, 2);
+    fill_lock_set(held, 8'b1111_1100);
+    foreach (later[i]) void'(issue(1, fetch_add_req(later[i], 2, 1)));
+
+    env.mem.write_err_lines[line] = -1;
+    flush[0] = issue(0, flush_req(line));
+    for (int host = 1; host < NUM_HOSTS; host++) begin
+      waiters.push_back(issue(host, fetch_add_req(line, 8 + host, 1, ET_U32)));
+      waiters.push_back(issue(host, fadd_req(line, ET_F32, 64'(F32_ONE), 8)));
+    end
+    flush[1] = issue(1, flush_req(line));
+    foreach (flush[i]) wait_done(flush[i], 4 * SlowCycles);
+    expect_rsp(flush[0], ST_MEM_ERR, 0);
+    read_reg(REG_STATUS, status);
+    check(status[8], $sformatf("STATUS 0x%0h: slice 0 not contained after its walk writeback failed twice", status));
+
+    // reads from memory in the contained slice return poison
+    reader = issue(2, read_req(fresh_line(0)));
+    wait_done(reader);
+    expect_rsp(reader, ST_OK, 1, "contained slice");
+    foreach (waiters[i]) wait_done(waiters[i], 4 * SlowCycles);
+    foreach (waiters[i]) expect_rsp(waiters[i], ST_OK, 0, "waiter on the failing line");
+
+    // reset with requests in flight, then the slice reads memory as it is
+    for (int i = 0; i < 64; i++) void'(issue(i % NUM_HOSTS, fetch_add_req(fresh_line(i % 2), 0, 1)));
+    wait_cycles(40);
+    env.mem.write_err_lines.delete();
+    env.reset(12);
+    monitor.reset();
+    start();
+    read_reg(REG_STATUS, status);
+    check(status[9:8] == 2'b00, $sformatf("STATUS 0x%0h: containment kept over reset", status));
+    after = issue(3, read_req(fresh_line(0)));
+    wait_quiet();
+    expect_rsp(after, ST_OK, 0, "after reset");
+  endtask
+endclass
+
+// An extent update is written while requests to the extent wait at a nearly
+// full lock set, behind misses to the same extent that the update must
+// drain. The APB write must complete once those misses answer, and every
+// held request must then complete, checked against the new value.
+class extent_update_behind_held_test extends lam_progress_test;
+  localparam int unsigned UpdateLimit = 3 * SlowCycles;
+
+  virtual task run();
+    line_t held[$];
+    line_t later[$];
+    lam_probe waiting[$];
+    lam_probe flush;
+    longint unsigned begin_cycle;
+    longint unsigned update_cycles;
+
+    begin_test();
+    open_extents(1, 1);
+    set_latency(30);
+    lock_set_lines(held, 0, 11, HeldWays, 1);
+    lock_set_lines(later, 0, 11, 3, 1);
+    fill_lock_set(held, 8'b1111_1110);
+
+    foreach (later[i]) waiting.push_back(issue(0, fetch_add_req(later[i], 0, 1)));
+    waiting.push_back(issue(0, fetch_add_req(make_line(1, 4, 16'h5C00, 1), 0, 1)));
+    flush = issue(0, flush_req(make_line(0, 4, 16'h5C00, 1), 2 * LINE_BYTES));
+    for (int host = 1; host < NUM_HOSTS; host++)
+      waiting.push_back(issue(host, fetch_add_req(later[host % later.size()], host, 1)));
+    step(4);
+
+    // host 3 loses access, the others keep it
+    begin_cycle = now();
+    env.set_extent(1, 8'b1111_0111, 1'b1);
+    update_cycles = now() - begin_cycle;
+    $display("extent update took %0d cycles behind the held requests", update_cycles);
+    check(update_cycles <= UpdateLimit,
+          $sformatf("extent update took %0d cycles, at most %0d expected", update_cycles, UpdateLimit));
+    wait_quiet();
+    foreach (waiting[i]) check(waiting[i].responded, $sformatf("host %0d request %0d has no response", waiting[i].host, i));
+    expect_rsp(flush, ST_OK, 0);
+  endtask
+endclass
+
+// Three hosts stop taking responses in slice 0 and use up the shared
+// entries. The others, with their reserve only, must still complete their
+// traffic and FLUSHes in both slices, and a stopped host's FLUSH must be
+// answered once it takes responses again.
+class response_stall_reserve_flush_test extends lam_progress_test;
+  virtual task run();
+    line_t hot[$];
+    line_t lines[$];
+    line_t reduced[NUM_SLICES];
+    lam_probe stopped_flush;
+    lam_probe flush;
+
+    begin_test();
+    set_latency(30);
+    for (int i = 0; i < 3; i++) hot.push_back(make_line(0, i, 16'h5B00));
+    foreach (hot[i]) void'(issue(0, fetch_add_req(hot[i], 0, 1)));
+    foreach (reduced[s]) begin
+      reduced[s] = make_line(s, 6, 16'h5B10);
+      seed_f32(reduced[s], F32_ONE);
+    end
+    for (int i = 0; i < 24; i++) lines.push_back(make_line(i % 2, 8 + i % 8, 16'h5B20 + i));
+    wait_quiet();
+
+    for (int host = 0; host < 3; host++) begin
+      env.hosts[host].rsp_stopped = 1'b1;
+      for (int i = 0; i < HOST_CAP + 8; i++) void'(issue(host, fetch_add_req(hot[host], host, 1)));
+    end
+    stopped_flush = issue(0, flush_req(hot[0]));
+    wait_cycles(800);
+
+    foreach (reduced[s]) void'(issue(3, fadd_req(reduced[s], ET_F32, 64'(F32_TWO), 8)));
+    flush = issue(3, flush_req(reduced[0], 2 * LINE_BYTES));
+    for (int host = 4; host < NUM_HOSTS; host++) begin
+      for (int i = 0; i < 40; i++) void'(issue(host, random_req(lines[$urandom_range(lines.size() - 1)])));
+    end
+    wait_done(flush, 3000);
+    expect_rsp(flush, ST_OK, 0);
+    expect_memory_f32(reduced[0], F32_THREE, 8, "at the FLUSH response");
+    expect_memory_f32(reduced[1], F32_THREE, 8, "at the FLUSH response");
+    wait_cycles(2000);
+    for (int host = 3; host < NUM_HOSTS; host++)
+      check(env.hosts[host].idle() && env.sb.outstanding[host].size() == 0,
+            $sformatf("host %0d did not finish while hosts 0 to 2 held their responses", host));
+
+    foreach (env.hosts[host]) env.hosts[host].rsp_stopped = 1'b0;
+    wait_done(stopped_flush, 3000);
+    expect_rsp(stopped_flush, ST_OK, 0);
+    wait_quiet();
+  endtask
+endclass
+
+// Random traffic crowded into a few lock sets and cache sets of each slice,
+// with slow and failing memory, FLUSHes from every host, extent updates and
+// hosts that stop taking responses for a while. Each round must quiesce and
+// every response and the memory image must match the model.
+class progress_storm_test extends lam_progress_test;
+  localparam int unsigned Rounds = 6;
+
+  function lam_host_req_t storm_flush(line_t line);
+    return flush_req(line, LINE_BYTES * $urandom_range(64, 1));
+  endfunction
+
+  virtual task run();
+    line_t lines[$];
+
+    begin_test();
+    open_extents(1, 1);
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      line_t crowded[$];
+      for (int lock_set = 2 * s; lock_set < 2 * s + 2; lock_set++) lock_set_lines(crowded, s, lock_set, 12 * (lock_set - 2 * s + 1));
+      foreach (crowded[i]) lines.push_back(crowded[i]);
+      for (int i = 0; i < 40; i++) lines.push_back(make_line(s, i % 3, 16'h5A00 + i, i % 2));
+    end
+    weight_other = 40;
+    weight_error = 2;
+
+    for (int round = 0; round < Rounds; round++) begin
+      env.mem.latency_min = 27;
+      env.mem.latency_max = round % 2 ? 400 : 120;
+      env.mem.write_extra_latency = round == 4 ? 300 : 0;
+      env.mem.read_err_permille = round < 2 || round == 4 ? 30 : 0;
+      env.mem.write_err_permille = round inside {1, 3, 5} ? 30 : 0;
+      backpressure(round == 2 ? 700 : 950, 900);
+      foreach (env.hosts[h]) begin
+        for (int i = 0; i < 150; i++) begin
+          line_t line = lines[$urandom_range(lines.size() - 1)];
+          if ($urandom_range(29) == 0) void'(issue(h, storm_flush(line), $urandom_range(gap_max)));
+          else void'(issue(h, random_req(line), $urandom_range(gap_max)));
+        end
+      end
+      fork
+        for (int change = 0; change < 4; change++) begin
+          env.wait_cycles($urandom_range(400, 100));
+          env.set_extent(1, change == 3 ? 8'hFF : 8'($urandom) | 8'h01, change == 3 ? 1'b1 : 1'($urandom));
+        end
+        for (int stall = 0; stall < 3; stall++) begin
+          int unsigned host = $urandom_range(NUM_HOSTS - 1);
+          env.wait_cycles($urandom_range(300, 50));
+          env.hosts[host].rsp_stopped = 1'b1;
+          env.wait_cycles($urandom_range(600, 100));
+          env.hosts[host].rsp_stopped = 1'b0;
+        end
+      join
+      wait_quiet();
+    end
+    env.mem.read_err_permille = 0;
+    env.mem.write_err_permille = 0;
+    env.mem.write_extra_latency = 0;
+  endtask
+endclass
+
+function automatic lam_test create_progress_test(string name);
+  case (name)
+    "flush_behind_full_lock_set": begin flush_behind_full_lock_set_test t = new(); return t; end
+    "crossed_full_lock_sets": begin crossed_full_lock_sets_test t = new(); return t; end
+    "poison_holds_fill_request_buffer": begin poison_holds_fill_request_buffer_test t = new(); return t; end
+    "containment_meets_flush": begin containment_meets_flush_test t = new(); return t; end
+    "extent_update_behind_held": begin extent_update_behind_held_test t = new(); return t; end
+    "response_stall_reserve_flush": begin response_stall_reserve_flush_test t = new(); return t; end
+    "progress_storm": begin progress_storm_test t = new(); return t; end
+    default: return null;
+  endcase
+endfunction
