@@ -642,9 +642,12 @@ class lam_scoreboard;
              replay[0].rec.kind.name(), replay[0].rec.line, replay[0].cycle);
   endfunction
 
+  // A poison rewrite may not have reached memory yet when its READ has
+  // answered, so lines with an owner's write unanswered count as well.
   function int unsigned pending();
     int unsigned count = replay.size();
     foreach (outstanding[h]) count += outstanding[h].size();
+    foreach (owner_writes[line]) count += owner_writes[line];
     return count;
   endfunction
 
