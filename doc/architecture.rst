@@ -709,7 +709,9 @@ memory or flags.
        record and response come from it. The owner keeps its lock and
        request-buffer entry and is queued for a poison rewrite slot
        (TR_POISON_WB), which waits for a request write slot and writes the
-       line with full strobes and WUSER set. Ownership passes at that write's
+       line with full strobes and WUSER set. The return slot stores the line
+       in the owner's request-buffer entry at D7, so no rewrite issues while
+       a failed READ return is in D1 to D6. Ownership passes at that write's
        response
    * - Read returns OKAY with RUSER set
      - Response poisoned. A fill installs the line poisoned

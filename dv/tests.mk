@@ -36,6 +36,7 @@ DV_TESTS := \
   extent_update_behind_held \
   response_stall_reserve_flush \
   progress_storm \
+  poison_rewrite_keeps_line \
   hot_fp_line \
   target_mixed_issue \
   reserved_write_slots \

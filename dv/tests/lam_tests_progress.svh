@@ -445,6 +445,44 @@ class progress_storm_test extends lam_progress_test;
   endtask
 endclass
 
+// POISON REWRITE DATA
+
+// A READ miss answered with an error rewrites its line to memory poisoned.
+// The rewrite must carry the line as memory returned it, never the data
+// field of the READ request, alone, with failed READs back to back from
+// every host, and with a second failed READ right behind the first.
+class poison_rewrite_keeps_line_test extends lam_progress_test;
+  virtual task run();
+    begin_test();
+    set_latency(30);
+    for (int arrangement = 0; arrangement < 3; arrangement++) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        line_t lines[$];
+        logic [DATA_W-1:0] returned[$];
+        int unsigned count = arrangement == 1 ? NUM_HOSTS : arrangement + 1;
+        for (int i = 0; i < count; i++) begin
+          line_t line = fresh_line(s);
+          lam_host_req_t req = read_req(line);
+          req.data = random_data();
+          env.mem.touch(line);
+          env.mem.read_err_lines[line] = 1;
+          lines.push_back(line);
+          returned.push_back(env.mem.image_data[line]);
+          void'(issue(i % NUM_HOSTS, req, arrangement == 2 ? 3 * i : 0));
+        end
+        wait_quiet();
+        foreach (lines[i]) begin
+          check(env.mem.image_poison[lines[i]] == 1'b1,
+                $sformatf("line 0x%0h: not poisoned in memory after its READ failed", lines[i]));
+          check(env.mem.image_data[lines[i]] == returned[i],
+                $sformatf("line 0x%0h: the poison rewrite did not write back the line that memory returned",
+                          lines[i]));
+        end
+      end
+    end
+  endtask
+endclass
+
 function automatic lam_test create_progress_test(string name);
   case (name)
     "flush_behind_full_lock_set": begin flush_behind_full_lock_set_test t = new(); return t; end
@@ -453,6 +491,7 @@ function automatic lam_test create_progress_test(string name);
     "containment_meets_flush": begin containment_meets_flush_test t = new(); return t; end
     "extent_update_behind_held": begin extent_update_behind_held_test t = new(); return t; end
     "response_stall_reserve_flush": begin response_stall_reserve_flush_test t = new(); return t; end
+    "poison_rewrite_keeps_line": begin poison_rewrite_keeps_line_test t = new(); return t; end
     "progress_storm": begin progress_storm_test t = new(); return t; end
     default: return null;
   endcase

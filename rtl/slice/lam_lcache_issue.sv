@@ -251,11 +251,31 @@ module lam_lcache_issue
   assign flush_spaced = spaced(pipe_issue_fp_valid, pipe_issue_fp_entry, flush.entry);
   assign flush_ok = flush_issue_valid && (flush.done || (flush_spaced && mreq_lcache_wr_can_wb));
 
+  // POISON REWRITE HOLD
+  // A poison rewrite writes the line that its return slot stores in the
+  // request RAM at D7. Every rewrite waits while a failed READ return is in
+  // D1 to D6, so that the rewrite's own D1 read comes after that store.
+  logic       read_ret_failed;
+  logic [4:0] rewrite_wait_q;
+  logic       rewrite_hold_q;
+
+  assign read_ret_failed = ret_valid_q && (ret_ctx.kind == RD_READ) && ret_q.err;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rewrite_wait_q <= '0;
+      rewrite_hold_q <= 1'b0;
+    end else begin
+      rewrite_wait_q <= {rewrite_wait_q[3:0], read_ret_failed};
+      rewrite_hold_q <= read_ret_failed || (rewrite_wait_q != '0);
+    end
+  end
+
   // A poison rewrite holds its line's lock, so it waits for a request slot
   // like a WRITE miss and leaves the reserved slots to evictions.
   always_comb begin
     if (ready_head.poison_wb) begin
-      head_ok = mreq_lcache_wr_can_req;
+      head_ok = mreq_lcache_wr_can_req && !rewrite_hold_q;
     end else if (!head.cached) begin
       head_ok = mreq_lcache_wr_can_req;
     end else begin
