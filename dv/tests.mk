@@ -37,6 +37,8 @@ DV_TESTS := \
   response_stall_reserve_flush \
   progress_storm \
   poison_rewrite_keeps_line \
+  poison_rewrite_keeps_line_early \
+  containment_meets_flush_early \
   hot_fp_line \
   target_mixed_issue \
   reserved_write_slots \
