@@ -329,7 +329,8 @@ class extent_update_behind_held_test extends lam_progress_test;
     check(update_cycles <= UpdateLimit,
           $sformatf("extent update took %0d cycles, at most %0d expected", update_cycles, UpdateLimit));
     wait_quiet();
-    foreach (waiting[i]) check(waiting[i].responded, $sformatf("host %0d request %0d has no response", waiting[i].host, i));
+    foreach (waiting[i])
+      check(waiting[i].responded, $sformatf("host %0d request %0d has no response", waiting[i].host, i));
     expect_rsp(flush, ST_OK, 0);
   endtask
 endclass
@@ -403,7 +404,8 @@ class progress_storm_test extends lam_progress_test;
     open_extents(1, 1);
     for (int s = 0; s < NUM_SLICES; s++) begin
       line_t crowded[$];
-      for (int lock_set = 2 * s; lock_set < 2 * s + 2; lock_set++) lock_set_lines(crowded, s, lock_set, 12 * (lock_set - 2 * s + 1));
+      for (int lock_set = 2 * s; lock_set < 2 * s + 2; lock_set++)
+        lock_set_lines(crowded, s, lock_set, 12 * (lock_set - 2 * s + 1));
       foreach (crowded[i]) lines.push_back(crowded[i]);
       for (int i = 0; i < 40; i++) lines.push_back(make_line(s, i % 3, 16'h5A00 + i, i % 2));
     end
