@@ -393,7 +393,9 @@ endclass
 class progress_storm_test extends lam_progress_test;
   localparam int unsigned Rounds = 6;
 
+  // A range of up to 64 lines from the line, or the whole pool.
   function lam_host_req_t storm_flush(line_t line);
+    if ($urandom_range(3) == 0) return flush_req('0, 64'(1) << POOL_ADDR_W);
     return flush_req(line, LINE_BYTES * $urandom_range(64, 1));
   endfunction
 
