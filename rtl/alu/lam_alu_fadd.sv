@@ -41,27 +41,32 @@ module lam_alu_fadd
     lam_fp_fmt_e target;
   } special_t;
 
+  // D3: EXPONENT COMPARE
+  logic [EXP_W:0] a_minus_b;
+  logic [EXP_W-1:0] b_minus_a;
+  logic exponent_swap;
+  logic [SHIFT_W-1:0] a_ahead_shift;
+  logic [SHIFT_W-1:0] b_ahead_shift;
+
   // D4: ALIGN AND ADD
   logic valid_d4;
   lam_fp_fmt_e target_d4;
   logic a_sign_d4;
-  logic signed [EXP_W-1:0] a_exponent_d4;
   logic [SIG_W-1:0] a_significand_d4;
   logic a_infinity_d4;
   logic a_nan_d4;
   logic a_snan_d4;
   logic b_sign_d4;
-  logic signed [EXP_W-1:0] b_exponent_d4;
   logic [SIG_W-1:0] b_significand_d4;
   logic b_infinity_d4;
   logic b_nan_d4;
   logic b_snan_d4;
-  logic exponent_swap;
+  logic exponent_swap_d4;
+  logic exponent_equal_d4;
+  logic signed [EXP_W-1:0] big_exponent_d4;
+  logic [SHIFT_W-1:0] shift_d4;
   logic reverse;
   logic subtract;
-  logic signed [EXP_W-1:0] big_exponent;
-  logic [EXP_W-1:0] distance;
-  logic [SHIFT_W-1:0] shift;
   logic [SIG_W-1:0] big_significand;
   logic [SIG_W-1:0] small_significand;
   logic [EXT_W-1:0] big_extended;
@@ -118,6 +123,21 @@ module lam_alu_fadd
     return {shifted[EXT_W-1:1], shifted[0] || sticky};
   endfunction
 
+  // Caps an exponent distance at the full width of the extended significand.
+  function automatic logic [SHIFT_W-1:0] clamp(input logic [EXP_W-1:0] distance);
+    return (distance > EXP_W'(EXT_W)) ? SHIFT_W'(EXT_W) : SHIFT_W'(distance);
+  endfunction
+
+  // D3: EXPONENT COMPARE
+  // Both differences are formed at once, and each is clamped before the sign
+  // of one picks between them, to keep the compare short ahead of the
+  // registers.
+  assign a_minus_b = {a_exponent[EXP_W-1], a_exponent} - {b_exponent[EXP_W-1], b_exponent};
+  assign b_minus_a = b_exponent - a_exponent;
+  assign exponent_swap = a_minus_b[EXP_W];
+  assign a_ahead_shift = clamp(a_minus_b[EXP_W-1:0]);
+  assign b_ahead_shift = clamp(b_minus_a);
+
   // D3: OPERAND REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,17 +153,19 @@ module lam_alu_fadd
     if (in_valid) begin
       target_d4 <= target;
       a_sign_d4 <= a_sign;
-      a_exponent_d4 <= a_exponent;
       a_significand_d4 <= a_significand;
       a_infinity_d4 <= a_infinity;
       a_nan_d4 <= a_nan;
       a_snan_d4 <= a_snan;
       b_sign_d4 <= b_sign;
-      b_exponent_d4 <= b_exponent;
       b_significand_d4 <= b_significand;
       b_infinity_d4 <= b_infinity;
       b_nan_d4 <= b_nan;
       b_snan_d4 <= b_snan;
+      exponent_swap_d4 <= exponent_swap;
+      exponent_equal_d4 <= (a_exponent == b_exponent);
+      big_exponent_d4 <= exponent_swap ? b_exponent : a_exponent;
+      shift_d4 <= exponent_swap ? b_ahead_shift : a_ahead_shift;
     end
   end
 
@@ -153,19 +175,15 @@ module lam_alu_fadd
   // magnitude. Between equal exponents nothing is shifted, so the significand
   // compare runs beside the shifter and only reverses the subtraction, which
   // keeps the difference from going negative.
-  assign exponent_swap = (b_exponent_d4 > a_exponent_d4);
-  assign reverse = (a_exponent_d4 == b_exponent_d4) && (b_significand_d4 > a_significand_d4);
+  assign reverse = exponent_equal_d4 && (b_significand_d4 > a_significand_d4);
   assign subtract = a_sign_d4 ^ b_sign_d4;
 
-  assign big_exponent = exponent_swap ? b_exponent_d4 : a_exponent_d4;
-  assign distance = exponent_swap ? b_exponent_d4 - a_exponent_d4 : a_exponent_d4 - b_exponent_d4;
-  assign shift = (distance > EXP_W'(EXT_W)) ? SHIFT_W'(EXT_W) : SHIFT_W'(distance);
-  assign big_significand = exponent_swap ? b_significand_d4 : a_significand_d4;
-  assign small_significand = exponent_swap ? a_significand_d4 : b_significand_d4;
+  assign big_significand = exponent_swap_d4 ? b_significand_d4 : a_significand_d4;
+  assign small_significand = exponent_swap_d4 ? a_significand_d4 : b_significand_d4;
 
   // D4: ALIGN AND ADD
   assign big_extended = {big_significand, 3'b000};
-  assign aligned = align(small_significand, shift);
+  assign aligned = align(small_significand, shift_d4);
 
   always_comb begin
     if (!subtract) begin
@@ -178,7 +196,7 @@ module lam_alu_fadd
   end
 
   // An exact zero sum is +0 unless both operands are -0.
-  assign sign = (exponent_swap || reverse) ? b_sign_d4 : a_sign_d4;
+  assign sign = (exponent_swap_d4 || reverse) ? b_sign_d4 : a_sign_d4;
   assign zero_sign = a_sign_d4 && b_sign_d4;
 
   // Normalization may shift left only down to the target's emin.
@@ -190,7 +208,7 @@ module lam_alu_fadd
     endcase
   end
 
-  assign headroom = big_exponent - target_emin;
+  assign headroom = big_exponent_d4 - target_emin;
 
   always_comb begin
     special_d4.nan = a_nan_d4 || b_nan_d4 || (a_infinity_d4 && b_infinity_d4 && subtract);
@@ -204,7 +222,7 @@ module lam_alu_fadd
     if (valid_d4) begin
       sum_d5 <= sum;
       limit_d5 <= (headroom > EXP_W'(EXT_W)) ? SHIFT_W'(EXT_W) : SHIFT_W'(headroom);
-      exponent_d5 <= big_exponent;
+      exponent_d5 <= big_exponent_d4;
       sign_d5 <= sign;
       zero_sign_d5 <= zero_sign;
       special_d5 <= special_d4;
