@@ -41,23 +41,23 @@ module lam_alu_fadd
     lam_fp_fmt_e target;
   } special_t;
 
-  // D3: EXPONENT COMPARE
+  // D3: ORDER
   logic [EXP_W:0] a_minus_b;
   logic [EXP_W-1:0] b_minus_a;
   logic exponent_swap;
   logic [SHIFT_W-1:0] a_ahead_shift;
   logic [SHIFT_W-1:0] b_ahead_shift;
+  logic [SIG_W-1:0] big_significand;
+  logic [SIG_W-1:0] small_significand;
 
   // D4: ALIGN AND ADD
   logic valid_d4;
   lam_fp_fmt_e target_d4;
   logic a_sign_d4;
-  logic [SIG_W-1:0] a_significand_d4;
   logic a_infinity_d4;
   logic a_nan_d4;
   logic a_snan_d4;
   logic b_sign_d4;
-  logic [SIG_W-1:0] b_significand_d4;
   logic b_infinity_d4;
   logic b_nan_d4;
   logic b_snan_d4;
@@ -65,10 +65,10 @@ module lam_alu_fadd
   logic exponent_equal_d4;
   logic signed [EXP_W-1:0] big_exponent_d4;
   logic [SHIFT_W-1:0] shift_d4;
+  logic [SIG_W-1:0] big_significand_d4;
+  logic [SIG_W-1:0] small_significand_d4;
   logic reverse;
   logic subtract;
-  logic [SIG_W-1:0] big_significand;
-  logic [SIG_W-1:0] small_significand;
   logic [EXT_W-1:0] big_extended;
   logic [EXT_W-1:0] aligned;
   logic [SUM_W-1:0] sum;
@@ -128,15 +128,20 @@ module lam_alu_fadd
     return (distance > EXP_W'(EXT_W)) ? SHIFT_W'(EXT_W) : SHIFT_W'(distance);
   endfunction
 
-  // D3: EXPONENT COMPARE
-  // Both differences are formed at once, and each is clamped before the sign
-  // of one picks between them, to keep the compare short ahead of the
+  // D3: ORDER
+  // Operands arrive normalized, or with leading zeros only at an emin no
+  // higher than the target's, so the larger exponent marks the larger
+  // magnitude. Both differences are formed at once, and each is clamped before
+  // the sign of one picks between them, to keep the compare short ahead of the
   // registers.
   assign a_minus_b = {a_exponent[EXP_W-1], a_exponent} - {b_exponent[EXP_W-1], b_exponent};
   assign b_minus_a = b_exponent - a_exponent;
   assign exponent_swap = a_minus_b[EXP_W];
   assign a_ahead_shift = clamp(a_minus_b[EXP_W-1:0]);
   assign b_ahead_shift = clamp(b_minus_a);
+
+  assign big_significand = exponent_swap ? b_significand : a_significand;
+  assign small_significand = exponent_swap ? a_significand : b_significand;
 
   // D3: OPERAND REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -153,12 +158,10 @@ module lam_alu_fadd
     if (in_valid) begin
       target_d4 <= target;
       a_sign_d4 <= a_sign;
-      a_significand_d4 <= a_significand;
       a_infinity_d4 <= a_infinity;
       a_nan_d4 <= a_nan;
       a_snan_d4 <= a_snan;
       b_sign_d4 <= b_sign;
-      b_significand_d4 <= b_significand;
       b_infinity_d4 <= b_infinity;
       b_nan_d4 <= b_nan;
       b_snan_d4 <= b_snan;
@@ -166,24 +169,20 @@ module lam_alu_fadd
       exponent_equal_d4 <= (a_exponent == b_exponent);
       big_exponent_d4 <= exponent_swap ? b_exponent : a_exponent;
       shift_d4 <= exponent_swap ? b_ahead_shift : a_ahead_shift;
+      big_significand_d4 <= big_significand;
+      small_significand_d4 <= small_significand;
     end
   end
 
-  // D4: ORDER
-  // Operands arrive normalized, or with leading zeros only at an emin no
-  // higher than the target's, so the larger exponent marks the larger
-  // magnitude. Between equal exponents nothing is shifted, so the significand
-  // compare runs beside the shifter and only reverses the subtraction, which
-  // keeps the difference from going negative.
-  assign reverse = exponent_equal_d4 && (b_significand_d4 > a_significand_d4);
+  // D4: ALIGN AND ADD
+  // Between equal exponents nothing is shifted, so the significand compare
+  // runs beside the shifter and only reverses the subtraction, which keeps the
+  // difference from going negative.
+  assign reverse = exponent_equal_d4 && (small_significand_d4 > big_significand_d4);
   assign subtract = a_sign_d4 ^ b_sign_d4;
 
-  assign big_significand = exponent_swap_d4 ? b_significand_d4 : a_significand_d4;
-  assign small_significand = exponent_swap_d4 ? a_significand_d4 : b_significand_d4;
-
-  // D4: ALIGN AND ADD
-  assign big_extended = {big_significand, 3'b000};
-  assign aligned = align(small_significand, shift_d4);
+  assign big_extended = {big_significand_d4, 3'b000};
+  assign aligned = align(small_significand_d4, shift_d4);
 
   always_comb begin
     if (!subtract) begin
