@@ -729,6 +729,11 @@ static unsigned posted_op(cache_line_t *entry, const request_t *request) {
   unsigned flags = 0;
   int i;
 
+  /* The line accumulates even when the mask selects no element, and then
+     needs a fold before any other request. */
+  if (request->op == OP_FADD_P && request->etype != ET_F64 && model.combine)
+    entry->acc_etype = request->etype;
+
   for (i = 0; i < count; i++) {
     int offset = i * size;
     uint64_t old, operand;

@@ -341,6 +341,46 @@ static void test_flush(void) {
   expect("fflags untouched", (uint64_t)lam_model_fflags(1), 0);
 }
 
+/* A FADD_P with no element selected still makes the line accumulate. */
+static void test_empty_mask_fold(void) {
+  svBitVecVal address[2];
+  request_t req;
+  response_t rsp;
+
+  setup(1, 1);
+  memory_line(10, 0, 4, 0x3F800000, 0);
+  req = request(FADD_P, F32, 0x280, 1);
+  op(0, &req, 1, 0);
+  req = request(FETCH_ADD, S64, 0x288, 2);
+  op(0, &req, 0, 0);
+  expect("request after an empty FADD_P without a fold reported", (uint64_t)lam_model_error_count(), 1);
+
+  setup(1, 1);
+  memory_line(10, 0, 4, 0x3F800000, 0);
+  req = request(FADD_P, F32, 0x280, 1);
+  op(0, &req, 1, 0);
+  line_vec(address, 10);
+  expect("empty fold flags", (uint64_t)lam_model_fold(address), 0);
+  req = request(READ, 0, 0x280, 2);
+  rsp = op(0, &req, 0, 0);
+  expect("empty fold keeps bits", rsp_data(&rsp, 0, 4), 0x3F800000);
+  req = request(FADD_P, F16, 0x280, 3);
+  op(0, &req, 0, 0);
+  req = request(FADD_P, F16, 0x280, 4);
+  op(0, &req, 0, 0);
+  expect("same format continues", (uint64_t)lam_model_error_count(), 0);
+  req = request(FADD_P, BF16, 0x280, 5);
+  op(0, &req, 0, 0);
+  expect("other widened format without a fold reported", (uint64_t)lam_model_error_count(), 1);
+
+  setup(0, 1);
+  req = request(FADD_P, F32, 0x280, 1);
+  op(0, &req, 1, 0);
+  req = request(READ, 0, 0x280, 2);
+  op(0, &req, 0, 0);
+  expect("no accumulation without the option", (uint64_t)lam_model_error_count(), 0);
+}
+
 int main(void) {
   test_errors();
   test_fetching();
@@ -350,6 +390,7 @@ int main(void) {
   test_missing_fold();
   test_poison();
   test_flush();
+  test_empty_mask_fold();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }
