@@ -37,7 +37,15 @@ DV_TESTS := \
   fp_results_directed \
   fill_error_many_waiters \
   cas_during_fold \
-  reduction_to_victim
+  reduction_to_victim \
+  fold_triggers \
+  request_poison_bits \
+  dirty_without_change \
+  flush_decode_error \
+  two_flushes_one_line \
+  register_races \
+  apb_during_clear \
+  fp_minmax_stored_operand
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

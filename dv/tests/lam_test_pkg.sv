@@ -16,6 +16,7 @@ package lam_test_pkg;
   `include "lam_tests_replacement.svh"
   `include "lam_tests_coverage.svh"
   `include "lam_tests_latency.svh"
+  `include "lam_tests_spec.svh"
 
   function automatic lam_test create_test(string name);
     case (name)
@@ -76,6 +77,7 @@ package lam_test_pkg;
   function automatic lam_test create_other_test(string name);
     lam_test t = create_model_test(name);
     if (t == null) t = create_latency_test(name);
+    if (t == null) t = create_spec_test(name);
     if (t == null && name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_early") begin
       t = create_test(name.substr(0, name.len() - 7));
       if (t != null) t.early_memory = 1'b1;

@@ -1,0 +1,659 @@
+// OUTCOMES OF THE INTERFACE SPECIFICATION
+
+class lam_spec_test extends lam_model_test;
+  localparam logic [63:0] F64_MAX = 64'h7FEF_FFFF_FFFF_FFFF;
+  localparam logic [63:0] F64_ONE = 64'h3FF0_0000_0000_0000;
+
+  lam_trace_t flush_records[$];
+  int unsigned flush_slices[$];
+  longint unsigned irq_first;  // first edge that sampled irq high since the last clear
+
+  task automatic begin_spec();
+    begin_test();
+    fork
+      watch();
+    join_none
+  endtask
+
+  task automatic watch();
+    forever begin
+      bit irq_now;
+      @(posedge env.ctl.clk);
+      if (env.in_reset) continue;
+      irq_now = env.ctl.irq;
+      foreach (env.ctl.trace_valid[s]) begin
+        if (env.ctl.trace_valid[s] && env.ctl.trace[s].kind == TR_FLUSH) begin
+          flush_records.push_back(env.ctl.trace[s]);
+          flush_slices.push_back(s);
+        end
+      end
+      // the monitor counts this edge first
+      #1ps;
+      if (irq_now && irq_first == 0) irq_first = monitor.cycle;
+    end
+  endtask
+
+  function int unsigned records_of(line_t line, lam_trace_kind_e kind);
+    lam_line_history history = monitor.line(line);
+    int unsigned count = 0;
+    foreach (history.records[i]) count += history.records[i].kind == kind;
+    return count;
+  endfunction
+
+  function lam_host_req_t flush_of(line_t line, logic [63:0] length = LINE_BYTES);
+    return flush_req(line, length);
+  endfunction
+
+  function lam_host_req_t uniform_write(line_t line, logic [63:0] value);
+    logic [DATA_W-1:0] data;
+    for (int e = 0; e < LINE_BYTES / 8; e++) data[64*e+:64] = value;
+    return write_req(line, data);
+  endfunction
+
+  // A request with PA[51:41] not zero, to a line of the given slice
+  function lam_host_req_t decode_error_req(int unsigned slice, int unsigned bit_index = 45);
+    lam_host_req_t req = read_req(fresh_line(slice));
+    req.addr[bit_index] = 1'b1;
+    return req;
+  endfunction
+
+  // An APB access whose setup cycle ends at the given edge
+  task automatic apb_at(longint unsigned cycle, bit write, logic [APB_ADDR_W-1:0] addr,
+                        logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata);
+    bit slverr;
+    while (now() + 1 < cycle) step();
+    check(now() + 1 == cycle, $sformatf("APB access for edge %0d started late, at %0d", cycle, now() + 1));
+    env.apb.transfer(write, addr, wdata, rdata, slverr);
+    check(!slverr, $sformatf("APB access of 0x%04h: PSLVERR", addr));
+  endtask
+
+  task automatic read_now(logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data);
+    wait_quiet();
+    read_reg(addr, data);
+  endtask
+endclass
+
+// A FADD_P with an empty mask makes a plain line accumulate, so every request
+// other than a FADD_P of the same format folds it first, with flags 0 and no
+// change of its bits. A FLUSH walk folds and writes it in one slot, which the
+// fold counter counts. A poisoned line never accumulates.
+class fold_triggers_test extends lam_spec_test;
+  task automatic fold_counters(output longint unsigned total);
+    logic [APB_DATA_W-1:0] value;
+    total = 0;
+    wait_quiet();
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      read_counter(s, 8, value);
+      total += value;
+    end
+  endtask
+
+  // empty FADD_P of the format on a plain cached line, then the request
+  task automatic one_case(lam_etype_e format, lam_host_req_t trigger, bit folds, string name,
+                          bit poisoned = 1'b0);
+    line_t line = line_of(trigger.addr);
+    int unsigned folds_before;
+    int unsigned expected;
+    longint unsigned counted_before;
+    longint unsigned counted_after;
+    lam_probe reader;
+
+    if (poisoned) env.mem.preload(line, random_data(), 1'b1);
+    void'(issue(0, fetch_add_req(line, 0, 1)));
+    wait_quiet();
+    void'(issue(1, request(OP_FADD_P, format, addr_of(line), '0, random_data())));
+    wait_quiet();
+    folds_before = records_of(line, TR_FOLD);
+    fold_counters(counted_before);
+    void'(issue(2, trigger));
+    wait_quiet();
+    expected = folds_before + (folds && env.sb.combine && !poisoned);
+    check(records_of(line, TR_FOLD) == expected,
+          $sformatf("%s: %0d fold records after the request, %0d expected", name, records_of(line, TR_FOLD) - folds_before,
+                    expected - folds_before));
+    reader = issue(3, read_req(line));
+    wait_quiet();
+    fold_counters(counted_after);
+    check(counted_after - counted_before == longint'(records_of(line, TR_FOLD)) - folds_before
+                                            + (trigger.op == OP_FLUSH && env.sb.combine && !poisoned),
+          $sformatf("%s: fold counters rose by %0d, with %0d fold records", name, counted_after - counted_before,
+                    records_of(line, TR_FOLD) - folds_before));
+  endtask
+
+  virtual task run();
+    lam_etype_e widened[$];
+    begin_spec();
+    widened.push_back(ET_F32);
+    if (env.sb.half) begin
+      widened.push_back(ET_BF16);
+      widened.push_back(ET_F16);
+    end
+
+    foreach (widened[w]) begin
+      lam_etype_e format = widened[w];
+      string prefix = $sformatf("empty FADD_P.%s then", format.name());
+      foreach (widened[o]) begin
+        line_t line = fresh_line(o % 2);
+        if (o == w) begin
+          one_case(format, request(OP_FADD_P, widened[o], addr_of(line), '0, random_data()), 1'b0,
+                   {prefix, " empty FADD_P of the same format"});
+          line = fresh_line(o % 2);
+          one_case(format, fadd_req(line, widened[o], widened[o] == ET_F32 ? 64'(F32_ONE) : 64'h3C00), 1'b0,
+                   {prefix, " FADD_P of the same format"});
+        end else begin
+          one_case(format, request(OP_FADD_P, widened[o], addr_of(line), '0, random_data()), 1'b1,
+                   $sformatf("%s empty FADD_P.%s", prefix, widened[o].name()));
+        end
+      end
+      one_case(format, fadd_req(fresh_line(0), ET_F64, F64_ONE), 1'b1, {prefix, " FADD_P.F64"});
+      one_case(format, request(OP_ADD_P, ET_S32, addr_of(fresh_line(1)), '0, random_data()), 1'b1,
+               {prefix, " empty ADD_P"});
+      one_case(format, request(OP_MAX_P, ET_U8, addr_of(fresh_line(0)), '1, random_data()), 1'b1,
+               {prefix, " MAX_P"});
+      one_case(format, read_req(fresh_line(1)), 1'b1, {prefix, " READ"});
+      one_case(format, write_req(fresh_line(0), random_data(), '0), 1'b1, {prefix, " empty WRITE"});
+      one_case(format, fetch_add_req(fresh_line(1), 3, 1), 1'b1, {prefix, " FETCH_ADD"});
+      one_case(format, fetch_fadd_req(fresh_line(0), ET_F32, 64'(F32_ONE), 2), 1'b1, {prefix, " FETCH_FADD"});
+      one_case(format, atomic_req(OP_CAS, ET_S64, fresh_line(1), 1, '0, 128'h5), 1'b1, {prefix, " CAS"});
+      one_case(format, flush_of(fresh_line(0)), 1'b0, {prefix, " FLUSH"});
+      one_case(format, read_req(fresh_line(1)), 1'b1, {prefix, " READ of a poisoned line"}, 1'b1);
+    end
+  endtask
+endclass
+
+// READ and FLUSH ignore the request's poison bit. A WRITE with poison set and
+// an empty mask poisons a cached line, and on a miss sends WSTRB 0 with
+// WUSER 1, which poisons memory without changing a byte.
+class request_poison_bits_test extends lam_spec_test;
+  virtual task run();
+    begin_spec();
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      line_t uncached = fresh_line(s);
+      line_t cached = fresh_line(s);
+      line_t empty_miss = fresh_line(s);
+      line_t empty_clean_miss = fresh_line(s);
+      lam_host_req_t req;
+      lam_probe probe;
+      lam_probe flush;
+      logic [DATA_W-1:0] old_data;
+
+      req = read_req(uncached);
+      req.poison = 1'b1;
+      probe = issue(0, req);
+      wait_quiet();
+      expect_rsp(probe, ST_OK, 0, "READ miss with poison set");
+
+      void'(issue(1, fetch_add_req(cached, 0, 1)));
+      wait_quiet();
+      req = read_req(cached);
+      req.poison = 1'b1;
+      probe = issue(2, req);
+      req = flush_of(cached);
+      req.poison = 1'b1;
+      flush = issue(3, req);
+      wait_quiet();
+      expect_rsp(probe, ST_OK, 0, "READ hit with poison set");
+      expect_rsp(flush, ST_OK, 0, "FLUSH with poison set");
+      check(records_of(cached, TR_WRITEBACK) == 1 && monitor.line(cached).w.size() == 1
+            && monitor.line(cached).w[0].user == 1'b0,
+            $sformatf("line 0x%0h: FLUSH with poison set did not write the line once with WUSER 0", cached));
+
+      probe = issue(4, write_req(cached, random_data(), '0, 1'b1));
+      wait_quiet();
+      expect_rsp(probe, ST_OK, 0, "empty WRITE hit with poison set");
+      probe = issue(5, read_req(cached));
+      wait_quiet();
+      expect_rsp(probe, ST_OK, 1, "READ after an empty poisoning WRITE hit");
+
+      env.mem.touch(empty_miss);
+      old_data = env.mem.image_data[empty_miss];
+      probe = issue(6, write_req(empty_miss, random_data(), '0, 1'b1));
+      wait_quiet();
+      expect_rsp(probe, ST_OK, 0, "empty WRITE miss with poison set");
+      check(monitor.line(empty_miss).w.size() == 1 && monitor.line(empty_miss).w[0].user == 1'b1,
+            $sformatf("line 0x%0h: empty poisoning WRITE miss not sent once with WUSER 1", empty_miss));
+      check(env.mem.image_poison[empty_miss] && env.mem.image_data[empty_miss] == old_data,
+            $sformatf("line 0x%0h: memory after an empty poisoning WRITE miss: poison %b, data %s", empty_miss,
+                      env.mem.image_poison[empty_miss],
+                      env.mem.image_data[empty_miss] == old_data ? "kept" : "changed"));
+      probe = issue(7, read_req(empty_miss));
+      wait_quiet();
+      expect_rsp(probe, ST_OK, 1, "READ after an empty poisoning WRITE miss");
+
+      env.mem.touch(empty_clean_miss);
+      old_data = env.mem.image_data[empty_clean_miss];
+      probe = issue(0, write_req(empty_clean_miss, random_data(), '0));
+      wait_quiet();
+      expect_rsp(probe, ST_OK, 0, "empty WRITE miss");
+      check(!env.mem.image_poison[empty_clean_miss] && env.mem.image_data[empty_clean_miss] == old_data,
+            $sformatf("line 0x%0h: memory changed by an empty WRITE miss", empty_clean_miss));
+    end
+  endtask
+endclass
+
+// Each request that must make a Clean line Dirty without changing its value
+// (an empty WRITE, a failing CAS, a min or max that keeps the old value, an
+// empty posted op, a SWAP of the same value) is followed by a FLUSH, whose
+// walk must write the line again. A READ, and a fetching or posted op on a
+// poisoned line, leave it Clean, and the FLUSH writes nothing.
+class dirty_without_change_test extends lam_spec_test;
+  task automatic one_case(string name, int unsigned kind, bit dirty, bit poisoned = 1'b0);
+    line_t line = fresh_line(kind % 2);
+    lam_probe reader;
+    lam_probe flush;
+    lam_host_req_t req;
+    logic [63:0] element;
+    int unsigned writebacks;
+
+    if (poisoned) env.mem.preload(line, random_data(), 1'b1);
+    void'(issue(0, fetch_add_req(line, 0, 1)));
+    wait_quiet();
+    flush = issue(0, flush_of(line));
+    wait_quiet();
+    expect_rsp(flush, ST_OK, 0, {name, ", first FLUSH"});
+    writebacks = records_of(line, TR_WRITEBACK);
+    check(writebacks == 1, $sformatf("%s: first FLUSH wrote line 0x%0h %0d times", name, line, writebacks));
+    reader = issue(1, read_req(line));
+    wait_quiet();
+    element = reader.rsp.data[64+:64];
+
+    case (kind)
+      0: req = write_req(line, random_data(), '0);
+      1: req = write_req(line, random_data(), '0, 1'b1);
+      2: req = atomic_req(OP_CAS, ET_U64, line, 1, 128'(~element), 128'(element + 1));
+      3: req = atomic_req(OP_FETCH_MIN, ET_U64, line, 1, 128'(64'hFFFF_FFFF_FFFF_FFFF));
+      4: req = atomic_req(OP_FETCH_MAX, ET_U64, line, 1, 128'(0));
+      5: req = atomic_req(OP_SWAP, ET_U64, line, 1, 128'(element));
+      6: req = atomic_req(OP_FETCH_ADD, ET_U64, line, 1, 128'(0));
+      7: req = request(OP_ADD_P, ET_U32, addr_of(line), '0, random_data());
+      8: req = request(OP_MIN_P, ET_S8, addr_of(line), '0, random_data());
+      9: req = request(OP_FADD_P, ET_F32, addr_of(line), '0, random_data());
+      10: req = request(OP_FADD_P, ET_F64, addr_of(line), '0, random_data());
+      11: req = read_req(line);
+      12: req = fetch_add_req(line, 2, 5);
+      13: req = request(OP_ADD_P, ET_U64, addr_of(line), '1, random_data());
+      default: req = fadd_req(line, ET_F32, 64'(F32_ONE));
+    endcase
+    void'(issue(2, req));
+    wait_quiet();
+    flush = issue(3, flush_of(line));
+    wait_quiet();
+    expect_rsp(flush, ST_OK, 0, {name, ", second FLUSH"});
+    check(records_of(line, TR_WRITEBACK) - writebacks == int'(dirty),
+          $sformatf("%s: second FLUSH wrote line 0x%0h %0d times, %0d expected", name, line,
+                    records_of(line, TR_WRITEBACK) - writebacks, dirty));
+  endtask
+
+  virtual task run();
+    begin_spec();
+    one_case("empty WRITE", 0, 1'b1);
+    one_case("empty WRITE with poison", 1, 1'b1);
+    one_case("failing CAS", 2, 1'b1);
+    one_case("FETCH_MIN keeping the old value", 3, 1'b1);
+    one_case("FETCH_MAX keeping the old value", 4, 1'b1);
+    one_case("SWAP of the same value", 5, 1'b1);
+    one_case("FETCH_ADD of zero", 6, 1'b1);
+    one_case("empty ADD_P", 7, 1'b1);
+    one_case("empty MIN_P", 8, 1'b1);
+    one_case("empty FADD_P.F32", 9, 1'b1);
+    one_case("empty FADD_P.F64", 10, 1'b1);
+    one_case("READ", 11, 1'b0);
+    one_case("READ of a poisoned line", 11, 1'b0, 1'b1);
+    one_case("FETCH_ADD on a poisoned line", 12, 1'b0, 1'b1);
+    one_case("ADD_P on a poisoned line", 13, 1'b0, 1'b1);
+    one_case("FADD_P.F32 on a poisoned line", 14, 1'b0, 1'b1);
+    one_case("empty WRITE on a poisoned line", 0, 1'b1, 1'b1);
+  endtask
+endclass
+
+// A FLUSH with PA[51:41] not zero has the decode error in both halves: a
+// TR_FLUSH record with ST_DECODE_ERR in each slice, one count in request and
+// decode_err of each slice, ERR_LOG 0 with the host and full address, and a
+// response with poison and flags 0. A FLUSH of length zero writes nothing
+// and is counted once per slice too.
+class flush_decode_error_test extends lam_spec_test;
+  task automatic counters(output logic [APB_DATA_W-1:0] values[NUM_SLICES][2]);
+    wait_quiet();
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      read_counter(s, 0, values[s][0]);
+      read_counter(s, 1, values[s][1]);
+    end
+  endtask
+
+  task automatic one_flush(lam_host_req_t req, int unsigned host, lam_status_e status);
+    logic [APB_DATA_W-1:0] earlier[NUM_SLICES][2];
+    logic [APB_DATA_W-1:0] after[NUM_SLICES][2];
+    logic [APB_DATA_W-1:0] value;
+    lam_probe flush;
+    int unsigned first;
+    int unsigned seen[NUM_SLICES];
+    string name = $sformatf("FLUSH of 0x%0h length %0d", req.addr, req.data[63:0]);
+
+    write_reg(REG_ERR_LOG, 32'h1);
+    write_reg(REG_IRQ_STATUS, 32'hFF);
+    counters(earlier);
+    first = flush_records.size();
+    flush = issue(host, req);
+    wait_quiet();
+    counters(after);
+
+    expect_rsp(flush, status, 0, name);
+    check(flush.rsp.flags == 0, $sformatf("%s: flags %b", name, flush.rsp.flags));
+    for (int i = first; i < flush_records.size(); i++) begin
+      lam_trace_t rec = flush_records[i];
+      if (rec.host != host || rec.tag != flush.req.tag) continue;
+      seen[flush_slices[i]]++;
+      check(rec.status == status && rec.op == OP_FLUSH && rec.etype == req.etype && rec.line == line_of(req.addr)
+            && !rec.miss && !rec.poison && rec.flags == 0,
+            $sformatf("%s: slice %0d TR_FLUSH has %s op %s etype %s line 0x%0h miss %b poison %b flags %b", name,
+                      flush_slices[i], rec.status.name(), rec.op.name(), rec.etype.name(), rec.line, rec.miss,
+                      rec.poison, rec.flags));
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      check(seen[s] == 1, $sformatf("%s: %0d TR_FLUSH records in slice %0d", name, seen[s], s));
+      check(after[s][0] - earlier[s][0] == 1,
+            $sformatf("%s: request counter of slice %0d rose by %0d", name, s, after[s][0] - earlier[s][0]));
+      check(after[s][1] - earlier[s][1] == (status == ST_DECODE_ERR),
+            $sformatf("%s: decode_err counter of slice %0d rose by %0d", name, s, after[s][1] - earlier[s][1]));
+    end
+
+    read_reg(REG_IRQ_STATUS, value);
+    check(value[0] == (status == ST_DECODE_ERR), $sformatf("%s: IRQ_STATUS 0x%0h", name, value));
+    read_reg(REG_ERR_LOG, value);
+    check(value[0] == (status == ST_DECODE_ERR), $sformatf("%s: ERR_LOG 0 VALID %0d", name, value[0]));
+    if (status == ST_DECODE_ERR) begin
+      read_reg(REG_ERR_LOG + 4, value);
+      check(value == host, $sformatf("%s: ERR_LOG 0 HOST %0d, expected %0d", name, value, host));
+      read_reg(REG_ERR_LOG + 8, value);
+      check(value == req.addr[31:0], $sformatf("%s: ERR_LOG 0 ADDR_LO 0x%0h", name, value));
+      read_reg(REG_ERR_LOG + 12, value);
+      check(value == 32'(req.addr[51:32]), $sformatf("%s: ERR_LOG 0 ADDR_HI 0x%0h", name, value));
+    end
+  endtask
+
+  virtual task run();
+    begin_spec();
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      lam_host_req_t req = flush_of(fresh_line(s));
+      req.addr[5:0] = 6'h24;
+      req.addr[41 + 5 * s] = 1'b1;
+      req.poison = s;
+      one_flush(req, 5 + s, ST_DECODE_ERR);
+      req = flush_of(fresh_line(s), 0);
+      one_flush(req, 2 + s, ST_OK);
+      req = flush_of(fresh_line(s), 64'hFFFF_FFFF_FFFF_FFFF);
+      req.addr[51] = 1'b1;
+      one_flush(req, 7, ST_DECODE_ERR);
+    end
+  endtask
+endclass
+
+// The walks of two hosts' FLUSHes over one dirty line: the first walk writes
+// it and takes its sticky flags, the second finds it Clean, writes nothing
+// and answers with flags 0, but only after the first walk's write response.
+class two_flushes_one_line_test extends lam_spec_test;
+  localparam int unsigned SlowWrite = 150;
+
+  virtual task run();
+    begin_spec();
+    for (int offset = 0; offset <= 12; offset++) begin
+      line_t line = fresh_line(offset % 2);
+      lam_probe first;
+      lam_probe second;
+      lam_probe written;
+      lam_probe other;
+      int unsigned writebacks;
+      lam_line_history history;
+      lam_trace_t rec;
+
+      void'(issue(0, uniform_write(line, F64_MAX)));
+      wait_quiet();
+      void'(issue(1, fetch_add_req(line, 7, 0, ET_U64)));
+      wait_quiet();
+      void'(issue(1, fadd_req(line, ET_F64, F64_MAX, 2)));
+      wait_quiet();
+      writebacks = records_of(line, TR_WRITEBACK);
+
+      env.mem.write_extra_latency = SlowWrite;
+      first = issue(2, flush_of(line));
+      second = issue(3, flush_of(line), offset);
+      wait_quiet();
+      env.mem.write_extra_latency = 0;
+
+      history = monitor.line(line);
+      expect_rsp(first, ST_OK, 0, "first FLUSH");
+      expect_rsp(second, ST_OK, 0, "second FLUSH");
+      check(records_of(line, TR_WRITEBACK) - writebacks == 1,
+            $sformatf("line 0x%0h: two FLUSHes wrote it %0d times, once expected", line,
+                      records_of(line, TR_WRITEBACK) - writebacks));
+      if (records_of(line, TR_WRITEBACK) - writebacks != 1 || history.b.size() == 0) continue;
+      foreach (history.records[i]) if (history.records[i].kind == TR_WRITEBACK) rec = history.records[i];
+      written = rec.host == 2 ? first : second;
+      other = rec.host == 2 ? second : first;
+      check(rec.host inside {2, 3} && rec.op == OP_FLUSH,
+            $sformatf("line 0x%0h: walk writeback carries host %0d op %s", line, rec.host, rec.op.name()));
+      check(written.rsp.flags == 5'b00101 && other.rsp.flags == 0,
+            $sformatf("line 0x%0h: flags %b for the FLUSH that wrote the line, %b for the other", line,
+                      written.rsp.flags, other.rsp.flags));
+      check(other.response_cycle > history.b[history.b.size()-1].cycle,
+            $sformatf("line 0x%0h: host %0d FLUSH answered at %0d, before the other walk's write response at %0d",
+                      line, other.host, other.response_cycle, history.b[history.b.size()-1].cycle));
+      note("second FLUSH accepted after the first", int'(second.accept_cycle - first.accept_cycle));
+    end
+  endtask
+endclass
+
+// A register write in the cycle in which the block updates the same register.
+// The update cycle of a decode error is found first, by reads in repeated
+// identical trials, then the write is placed before, in and after it.
+class register_races_test extends lam_spec_test;
+  localparam int unsigned Lead = 12;  // cycles from the trial start to the error's accept
+  localparam int unsigned Window = 48;
+  longint unsigned last_accept;
+
+  // one decode error accepted at a known edge, one APB access at lead + offset
+  task automatic trial(int unsigned host, int offset, bit write, logic [APB_ADDR_W-1:0] addr,
+                       logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
+                       output lam_host_req_t sent);
+    longint unsigned accept;
+    lam_probe probe;
+    wait_quiet();
+    step();
+    accept = now() + Lead;
+    last_accept = accept;
+    sent = decode_error_req(0);
+    irq_first = 0;
+    probe = issue_at(host, sent, accept);
+    apb_at(accept + offset, write, addr, wdata, rdata);
+    wait_quiet();
+    check(probe.accept_cycle == accept, $sformatf("decode error accepted at %0d, %0d planned", probe.accept_cycle,
+                                                  accept));
+  endtask
+
+  // first offset whose read sees the update, minus one, is the update's edge
+  task automatic find_update(string name, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] mask,
+                             logic [APB_ADDR_W-1:0] clear_addr, logic [APB_DATA_W-1:0] clear_value,
+                             output int update);
+    logic [APB_DATA_W-1:0] earlier;
+    logic [APB_DATA_W-1:0] value;
+    lam_host_req_t sent;
+    update = -1;
+    for (int offset = -2; offset < int'(Window); offset++) begin
+      if (clear_addr != 0 || clear_value != 0) write_reg(clear_addr, clear_value);
+      read_now(addr, earlier);
+      trial(1, offset, 1'b0, addr, '0, value, sent);
+      if ((value & mask) != (earlier & mask)) begin
+        update = offset - 1;
+        break;
+      end
+    end
+    check(update >= 0, $sformatf("%s: no update seen within %0d cycles of the accept", name, Window));
+    $display("%s: updated at accept + %0d", name, update);
+  endtask
+
+  virtual task run();
+    int update;
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] base;
+    lam_host_req_t sent;
+    logic [APB_ADDR_W-1:0] counter = counter_addr(0, 1);
+
+    begin_spec();
+
+    // counter written in the cycle its event arrives
+    find_update("decode_err counter", counter, '1, 0, 0, update);
+    if (update >= 0) begin
+      for (int k = -2; k <= 2; k++) begin
+        logic [APB_DATA_W-1:0] written = 32'h5A00_0000 + 32'(k + 2) * 32'h100;
+        trial(1, update + k, 1'b1, counter, written, value, sent);
+        read_now(counter, value);
+        check(value == written + (k < 0),
+              $sformatf("decode_err counter written %0d cycles after its event: 0x%0h, expected 0x%0h", k, value,
+                        written + (k < 0)));
+      end
+    end
+
+    // IRQ_STATUS cleared in the cycle a new error of its class arrives
+    write_reg(REG_IRQ_ENABLE, 32'h1);
+    find_update("IRQ_STATUS", REG_IRQ_STATUS, 32'h1, REG_IRQ_STATUS, 32'hFF, update);
+    if (update >= 0) begin
+      check(irq_first == last_accept + update + 1,
+            $sformatf("irq first high at accept + %0d, IRQ_STATUS set at accept + %0d", longint'(irq_first) - longint'(last_accept),
+                      update));
+      for (int k = -1; k <= 1; k++) begin
+        write_reg(REG_IRQ_STATUS, 32'hFF);
+        read_now(REG_IRQ_STATUS, base);
+        check(base == 0, $sformatf("IRQ_STATUS 0x%0h after clearing", base));
+        trial(1, update + k, 1'b1, REG_IRQ_STATUS, 32'h1, value, sent);
+        read_now(REG_IRQ_STATUS, value);
+        check(value[0] == (k <= 0),
+              $sformatf("IRQ_STATUS cleared %0d cycles after a decode error arrived: bit 0 reads %0d, expected %0d",
+                        k, value[0], k <= 0));
+        check(env.ctl.irq == (k <= 0), $sformatf("irq %b after the clear %0d cycles from the error", env.ctl.irq, k));
+      end
+    end
+    write_reg(REG_IRQ_ENABLE, 32'h0);
+    write_reg(REG_IRQ_STATUS, 32'hFF);
+
+    // ERR_LOG cleared in the cycle a new error of its class arrives
+    find_update("ERR_LOG 0 VALID", REG_ERR_LOG, 32'h1, REG_ERR_LOG, 32'h1, update);
+    if (update >= 0) begin
+      for (int k = -1; k <= 1; k++) begin
+        lam_host_req_t old = decode_error_req(1, 47);
+        write_reg(REG_ERR_LOG, 32'h1);
+        send(6, old);
+        read_now(REG_ERR_LOG + 4, base);
+        check(base == 6, $sformatf("ERR_LOG 0 HOST %0d after an error of host 6", base));
+        trial(2, update + k, 1'b1, REG_ERR_LOG, 32'h1, value, sent);
+        read_now(REG_ERR_LOG, value);
+        check(value[0] == (k <= 0),
+              $sformatf("ERR_LOG 0 cleared %0d cycles after a decode error arrived: VALID %0d, expected %0d", k,
+                        value[0], k <= 0));
+        if (k <= 0) begin
+          read_reg(REG_ERR_LOG + 4, value);
+          check(value == 2, $sformatf("ERR_LOG 0 cleared %0d cycles after the error: HOST %0d, expected 2", k,
+                                      value));
+          read_reg(REG_ERR_LOG + 8, value);
+          check(value == sent.addr[31:0], $sformatf("ERR_LOG 0 cleared %0d cycles after the error: ADDR_LO 0x%0h, expected 0x%0h",
+                                                    k, value, sent.addr[31:0]));
+        end
+      end
+    end
+  endtask
+endclass
+
+// An APB access started while the extent table is cleared after reset waits
+// for the clear and then reads STATUS[0] as 1. RREADY and BREADY are low in
+// reset and rise at the third edge after release.
+class apb_during_clear_test extends lam_spec_test;
+  virtual task run();
+    logic [APB_DATA_W-1:0] value;
+    bit ready_seen[NUM_SLICES][2][8];
+    longint unsigned done;
+    longint delay;
+
+    begin_spec();
+    void'(issue(0, fetch_add_req(fresh_line(0), 0, 1)));
+    wait_quiet();
+
+    env.reset(16);
+    monitor.reset();
+    fork
+      for (int edge_number = 1; edge_number <= 8; edge_number++) begin
+        @(posedge env.ctl.clk);
+        foreach (env.mem.vif[s]) begin
+          ready_seen[s][0][edge_number-1] = env.mem.vif[s].rready;
+          ready_seen[s][1][edge_number-1] = env.mem.vif[s].bready;
+        end
+      end
+      begin
+        env.apb.read(REG_STATUS, value);
+        done = env.cycle;
+      end
+    join
+    delay = longint'(done) - 1 - longint'(env.release_cycle);
+    check(delay >= 2048 && delay <= 2064,
+          $sformatf("APB read started in the clear completed %0d cycles after release, 2048 to 2064 expected", delay));
+    check(value == 32'h1, $sformatf("STATUS 0x%0h at the end of the clear, 0x1 expected", value));
+    foreach (ready_seen[s]) begin
+      for (int channel = 0; channel < 2; channel++) begin
+        string name = $sformatf("%s of slice %0d", channel ? "BREADY" : "RREADY", s);
+        for (int e = 0; e < 8; e++)
+          check(ready_seen[s][channel][e] == (e >= 3),
+                $sformatf("%s sampled %b at edge %0d after release, high expected from the edge after the third",
+                          name, ready_seen[s][channel][e], e + 1));
+      end
+    end
+    env.wait_ready();
+    open_extents(0, 1);
+    void'(issue(0, fetch_add_req(fresh_line(1), 0, 1)));
+    wait_quiet();
+  endtask
+endclass
+
+// FETCH_MIN and FETCH_MAX on F32 and F64 with special values stored in the
+// line: a stored NaN gives the canonical NaN, a stored sNaN raises nv, and
+// -0 is below +0. The model checks every response and the stored result.
+class fp_minmax_stored_operand_test extends lam_spec_test;
+  virtual task run();
+    logic [63:0] f64_stored[] = '{64'h7FF8_0000_0000_0000, 64'h7FF0_0000_0000_0001, 64'h8000_0000_0000_0000,
+                                 64'h0, 64'h7FF0_0000_0000_0000, 64'hFFF0_0000_0000_0000, 64'h0000_0000_0000_0001,
+                                 64'hFFF8_0000_0000_1234};
+    logic [31:0] f32_stored[] = '{32'h7FC0_0000, 32'h7F80_0001, 32'h8000_0000, 32'h0, 32'h7F80_0000, 32'hFF80_0000,
+                                 32'h0000_0001, 32'hFFC0_1234};
+    logic [63:0] f64_operands[] = '{64'h3FF0_0000_0000_0000, 64'h0, 64'h8000_0000_0000_0000, 64'h7FF8_0000_0000_0000};
+    logic [31:0] f32_operands[] = '{32'h3F80_0000, 32'h0, 32'h8000_0000, 32'h7F80_0001};
+    begin_spec();
+    foreach (f64_operands[o]) begin
+      for (int op = 0; op < 2; op++) begin
+        line_t line = fresh_line((o + op) % 2);
+        logic [DATA_W-1:0] data = '0;
+        foreach (f64_stored[e]) data[64*e+:64] = f64_stored[e];
+        for (int e = 0; e < 8; e++) data[256+32*e+:32] = f32_stored[e];
+        void'(issue(0, write_req(line, data)));
+        wait_quiet();
+        for (int e = 0; e < 4; e++)
+          void'(issue(1, atomic_req(op ? OP_FETCH_MAX : OP_FETCH_MIN, ET_F64, line, e, 128'(f64_operands[o]))));
+        for (int e = 0; e < 8; e++)
+          void'(issue(2, atomic_req(op ? OP_FETCH_MAX : OP_FETCH_MIN, ET_F32, line, 8 + e, 128'(f32_operands[o]))));
+        wait_quiet();
+        void'(issue(3, read_req(line)));
+        wait_quiet();
+      end
+    end
+  endtask
+endclass
+
+function automatic lam_test create_spec_test(string name);
+  case (name)
+    "fold_triggers": begin fold_triggers_test t = new(); return t; end
+    "request_poison_bits": begin request_poison_bits_test t = new(); return t; end
+    "dirty_without_change": begin dirty_without_change_test t = new(); return t; end
+    "flush_decode_error": begin flush_decode_error_test t = new(); return t; end
+    "two_flushes_one_line": begin two_flushes_one_line_test t = new(); return t; end
+    "register_races": begin register_races_test t = new(); return t; end
+    "apb_during_clear": begin apb_during_clear_test t = new(); return t; end
+    "fp_minmax_stored_operand": begin fp_minmax_stored_operand_test t = new(); return t; end
+    default: return null;
+  endcase
+endfunction
