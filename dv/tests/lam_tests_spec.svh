@@ -464,7 +464,7 @@ class register_races_test extends lam_spec_test;
     sent = decode_error_req(0);
     irq_first = 0;
     probe = issue_at(host, sent, accept);
-    apb_at(accept + offset, write, addr, wdata, rdata);
+    apb_at(accept + longint'(offset), write, addr, wdata, rdata);
     wait_quiet();
     check(probe.accept_cycle == accept, $sformatf("decode error accepted at %0d, %0d planned", probe.accept_cycle,
                                                   accept));
