@@ -45,7 +45,11 @@ DV_TESTS := \
   two_flushes_one_line \
   register_races \
   apb_during_clear \
-  fp_minmax_stored_operand
+  fp_minmax_stored_operand \
+  flush_writeback_redirty \
+  flush_after_failed_eviction \
+  eviction_counter \
+  fflags_race
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

@@ -454,14 +454,14 @@ class register_races_test extends lam_spec_test;
   // one decode error accepted at a known edge, one APB access at lead + offset
   task automatic trial(int unsigned host, int offset, bit write, logic [APB_ADDR_W-1:0] addr,
                        logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
-                       output lam_host_req_t sent);
+                       output lam_host_req_t sent, input int unsigned slice = 0);
     longint unsigned accept;
     lam_probe probe;
     wait_quiet();
     step();
     accept = now() + Lead;
     last_accept = accept;
-    sent = decode_error_req(0);
+    sent = decode_error_req(slice);
     irq_first = 0;
     probe = issue_at(host, sent, accept);
     apb_at(accept + longint'(offset), write, addr, wdata, rdata);
@@ -473,7 +473,7 @@ class register_races_test extends lam_spec_test;
   // first offset whose read sees the update, minus one, is the update's edge
   task automatic find_update(string name, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] mask,
                              logic [APB_ADDR_W-1:0] clear_addr, logic [APB_DATA_W-1:0] clear_value,
-                             output int update);
+                             output int update, input int unsigned slice = 0);
     logic [APB_DATA_W-1:0] earlier;
     logic [APB_DATA_W-1:0] value;
     lam_host_req_t sent;
@@ -481,7 +481,7 @@ class register_races_test extends lam_spec_test;
     for (int offset = -2; offset < int'(Window); offset++) begin
       if (clear_addr != 0 || clear_value != 0) write_reg(clear_addr, clear_value);
       read_now(addr, earlier);
-      trial(1, offset, 1'b0, addr, '0, value, sent);
+      trial(1, offset, 1'b0, addr, '0, value, sent, slice);
       if ((value & mask) != (earlier & mask)) begin
         update = offset - 1;
         break;
@@ -557,6 +557,33 @@ class register_races_test extends lam_spec_test;
           check(value == sent.addr[31:0], $sformatf("ERR_LOG 0 cleared %0d cycles after the error: ADDR_LO 0x%0h, expected 0x%0h",
                                                     k, value, sent.addr[31:0]));
         end
+      end
+    end
+
+    // both slices report an error of one class, in one cycle or one apart
+    if (update >= 0) begin
+      int other;
+      find_update("ERR_LOG 0 VALID from slice 1", REG_ERR_LOG, 32'h1, REG_ERR_LOG, 32'h1, other, 1);
+      for (int k = -1; other >= 0 && k <= 1; k++) begin
+        longint unsigned accept;
+        lam_probe first;
+        lam_probe second;
+        wait_quiet();
+        write_reg(REG_ERR_LOG, 32'h1);
+        wait_quiet();
+        step();
+        accept = now() + Lead + 2;
+        // slice 1's error arrives k cycles after slice 0's
+        first = issue_at(4, decode_error_req(0), accept);
+        second = issue_at(5, decode_error_req(1), accept + longint'(update - other + k));
+        wait_quiet();
+        check(second.accept_cycle - first.accept_cycle == longint'(update - other + k),
+              $sformatf("errors accepted %0d cycles apart, %0d planned", second.accept_cycle - first.accept_cycle,
+                        update - other + k));
+        read_reg(REG_ERR_LOG + 4, value);
+        check(value == (k < 0 ? 5 : 4),
+              $sformatf("slice 1's error %0d cycles after slice 0's: ERR_LOG 0 HOST %0d, expected %0d", k, value,
+                        k < 0 ? 5 : 4));
       end
     end
   endtask
@@ -644,6 +671,247 @@ class fp_minmax_stored_operand_test extends lam_spec_test;
   endtask
 endclass
 
+// A FLUSH walk writeback fails once and its reissue poisons memory. The line
+// stays cached and Dirty, so a READ hit returns it unpoisoned and a second
+// FLUSH writes it again with WUSER 0. The sticky flags go to the first FLUSH.
+class flush_writeback_redirty_test extends lam_spec_test;
+  virtual task run();
+    begin_spec();
+    set_latency(40);
+    for (int variant = 0; variant < 4; variant++) begin
+      line_t line = fresh_line(variant % 2);
+      lam_probe first;
+      lam_probe reader;
+      lam_probe second;
+      int unsigned writes;
+
+      void'(issue(0, uniform_write(line, F64_MAX)));
+      wait_quiet();
+      void'(issue(1, fadd_req(line, ET_F64, F64_MAX, 1)));
+      wait_quiet();
+      env.mem.write_err_lines[line] = 1;
+      env.mem.decerr_permille = variant >= 2 ? 1000 : 0;
+      first = issue(2, flush_of(line));
+      wait_quiet();
+      env.mem.decerr_permille = 0;
+      expect_rsp(first, ST_MEM_ERR, 0, "FLUSH whose walk writeback failed once");
+      check(first.rsp.flags == 5'b00101, $sformatf("line 0x%0h: first FLUSH flags %b, 00101 expected", line,
+                                                   first.rsp.flags));
+      check(env.mem.image_poison[line], $sformatf("line 0x%0h: memory not poisoned by the reissue", line));
+      writes = monitor.line(line).w.size();
+
+      if (variant % 2) begin
+        reader = issue(3, read_req(line));
+        wait_quiet();
+        expect_rsp(reader, ST_OK, 0, "READ hit after the failed walk writeback");
+        check(!reader.rec.miss, $sformatf("line 0x%0h: READ after the failed walk writeback missed", line));
+      end
+      second = issue(4, flush_of(line));
+      wait_quiet();
+      expect_rsp(second, ST_OK, 0, "second FLUSH");
+      check(second.rsp.flags == 0, $sformatf("line 0x%0h: second FLUSH flags %b", line, second.rsp.flags));
+      check(monitor.line(line).w.size() == writes + 1 && monitor.line(line).w[writes].user == 1'b0,
+            $sformatf("line 0x%0h: second FLUSH sent %0d writes, one with WUSER 0 expected", line,
+                      monitor.line(line).w.size() - writes));
+      check(!env.mem.image_poison[line], $sformatf("line 0x%0h: memory still poisoned after the second FLUSH", line));
+    end
+  endtask
+endclass
+
+// An eviction writeback fails once before a FLUSH is accepted, and its
+// reissue is still in flight when the FLUSH walk ends. The FLUSH waits for
+// the reissue's response and answers ST_OK, because a failure answered before
+// it was accepted never counts.
+class flush_after_failed_eviction_test extends lam_spec_test;
+  virtual task run();
+    begin_spec();
+    set_latency(45);
+    for (int variant = 0; variant < 8; variant++) begin
+      int unsigned slice = variant % 2;
+      int unsigned set;
+      line_t line;
+      line_t other;
+      lam_probe fill;
+      lam_probe flush;
+      lam_line_history history;
+
+      take_set(slice, set);
+      line = fresh_line(slice, set);
+      other = fresh_line(slice, set);
+      pin_ways(slice, set);
+      fill = issue(0, fetch_add_req(line, 1, 5));
+      wait_done(fill);
+
+      env.mem.write_err_lines[line] = 1;
+      env.mem.write_extra_latency = 120;
+      void'(issue(1, fetch_add_req(other, 0, 1)));
+      wait_count(line, "b", 1);
+      step(variant / 2);
+      flush = issue(2, flush_of(variant / 2 < 2 ? line : fresh_line(slice)));
+      wait_quiet();
+      env.mem.write_extra_latency = 0;
+
+      history = monitor.line(line);
+      expect_rsp(flush, ST_OK, 0, "FLUSH after a failed eviction writeback");
+      check(history.b.size() == 2 && history.b[0].resp[1] && !history.b[1].resp[1],
+            $sformatf("line 0x%0h: %0d write responses, a failed one and its reissue expected", line, history.b.size()));
+      if (history.b.size() == 2) begin
+        check(flush.accept_cycle > history.b[0].cycle,
+              $sformatf("line 0x%0h: FLUSH accepted at %0d, not after the failed response at %0d", line,
+                        flush.accept_cycle, history.b[0].cycle));
+        check(flush.response_cycle > history.b[1].cycle,
+              $sformatf("line 0x%0h: FLUSH answered at %0d, before the reissue's response at %0d", line,
+                        flush.response_cycle, history.b[1].cycle));
+        note("reissue response after FLUSH accept", int'(history.b[1].cycle) - int'(flush.accept_cycle));
+      end
+    end
+    require_some("reissue response after FLUSH accept", 40, 1000, 8);
+  endtask
+endclass
+
+// Victims are counted whether Dirty or Clean, and taking an Invalid way is
+// not. The writeback counter follows the TR_WRITEBACK records, so a Clean
+// victim adds nothing to it.
+class eviction_counter_test extends lam_spec_test;
+  task automatic counts(int unsigned slice, line_t lines[$], output logic [APB_DATA_W-1:0] evictions,
+                        output logic [APB_DATA_W-1:0] writebacks, output int unsigned records);
+    wait_quiet();
+    read_counter(slice, 6, evictions);
+    read_counter(slice, 7, writebacks);
+    records = 0;
+    foreach (lines[i]) records += records_of(lines[i], TR_WRITEBACK);
+  endtask
+
+  virtual task run();
+    int unsigned clean_victims;
+    int unsigned dirty_victims;
+    begin_spec();
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      int unsigned set;
+      line_t lines[$];
+      logic [APB_DATA_W-1:0] evictions[2];
+      logic [APB_DATA_W-1:0] writebacks[2];
+      int unsigned records[2];
+      lam_probe flush;
+
+      take_set(slice, set);
+      for (int i = 0; i < CACHE_WAYS + 6; i++) lines.push_back(fresh_line(slice, set));
+      counts(slice, lines, evictions[0], writebacks[0], records[0]);
+      for (int i = 0; i < CACHE_WAYS; i++) begin
+        void'(issue(i % NUM_HOSTS, fetch_add_req(lines[i], 0, 1)));
+        wait_quiet();
+      end
+      counts(slice, lines, evictions[1], writebacks[1], records[1]);
+      check(evictions[1] == evictions[0] && writebacks[1] == writebacks[0],
+            $sformatf("slice %0d: filling %0d Invalid ways counted %0d evictions and %0d writebacks", slice,
+                      CACHE_WAYS, evictions[1] - evictions[0], writebacks[1] - writebacks[0]));
+
+      // every second line Clean, the others Dirty
+      flush = issue(0, flush_of(lines[0], CACHE_WAYS * 4096 * 64));
+      wait_quiet();
+      expect_rsp(flush, ST_OK, 0, "FLUSH of the set");
+      for (int i = 1; i < CACHE_WAYS; i += 2) void'(issue(i % NUM_HOSTS, fetch_add_req(lines[i], 1, 1)));
+      counts(slice, lines, evictions[0], writebacks[0], records[0]);
+
+      for (int i = CACHE_WAYS; i < lines.size(); i++) begin
+        void'(issue(i % NUM_HOSTS, fetch_add_req(lines[i], 0, 1)));
+        counts(slice, lines, evictions[1], writebacks[1], records[1]);
+        check(evictions[1] - evictions[0] == 1,
+              $sformatf("slice %0d: miss %0d to a full set counted %0d evictions", slice, i - CACHE_WAYS,
+                        evictions[1] - evictions[0]));
+        check(writebacks[1] - writebacks[0] == records[1] - records[0],
+              $sformatf("slice %0d: miss %0d counted %0d writebacks with %0d writeback records", slice,
+                        i - CACHE_WAYS, writebacks[1] - writebacks[0], records[1] - records[0]));
+        if (records[1] == records[0]) clean_victims++;
+        else dirty_victims++;
+        evictions[0] = evictions[1];
+        writebacks[0] = writebacks[1];
+        records[0] = records[1];
+      end
+    end
+    check(clean_victims > 0 && dirty_victims > 0,
+          $sformatf("%0d Clean and %0d Dirty victims, some of each needed", clean_victims, dirty_victims));
+  endtask
+endclass
+
+// FFLAGS cleared in the cycle an eviction's sticky flags arrive. Each trial
+// fills a fresh set with lines that hold overflow flags, so the miss that
+// follows evicts one of them. The update cycle is found by reads in repeated
+// trials around the eviction's TR_WRITEBACK record.
+class fflags_race_test extends lam_spec_test;
+  localparam int unsigned Lead = 12;
+  int unsigned slice_now;
+
+  // returns the record's and the access's edge, relative to the miss's accept
+  task automatic trial(int offset, bit write, output logic [APB_DATA_W-1:0] rdata, output int record);
+    int unsigned set;
+    line_t lines[$];
+    line_t miss_line;
+    longint unsigned accept;
+    lam_probe miss;
+    logic [APB_ADDR_W-1:0] fflags = slice_now ? REG_FFLAGS1 : REG_FFLAGS0;
+
+    if (next_set[slice_now] >= sets()) slice_now ^= 1;
+    fflags = slice_now ? REG_FFLAGS1 : REG_FFLAGS0;
+    take_set(slice_now, set);
+    for (int i = 0; i < CACHE_WAYS; i++) lines.push_back(fresh_line(slice_now, set));
+    miss_line = fresh_line(slice_now, set);
+    foreach (lines[i]) void'(issue(i % NUM_HOSTS, uniform_write(lines[i], F64_MAX)));
+    wait_quiet();
+    foreach (lines[i]) begin
+      void'(issue(i % NUM_HOSTS, fadd_req(lines[i], ET_F64, F64_MAX, 1)));
+      wait_quiet();
+    end
+    write_reg(fflags, 32'h1F);
+    read_now(fflags, rdata);
+    check(rdata == 0, $sformatf("FFLAGS%0d 0x%0h after clearing", slice_now, rdata));
+    step();
+    accept = now() + Lead;
+    miss = issue_at(0, fetch_add_req(miss_line, 0, 1), accept);
+    apb_at(accept + longint'(offset), write, fflags, 32'h1F, rdata);
+    wait_quiet();
+    check(miss.accept_cycle == accept, $sformatf("miss accepted at %0d, %0d planned", miss.accept_cycle, accept));
+    record = -1;
+    foreach (lines[i]) begin
+      longint unsigned cycle = monitor.line(lines[i]).record_cycle(TR_WRITEBACK);
+      if (cycle != 0) record = int'(cycle - accept);
+    end
+    check(record > 0, "no eviction writeback record");
+  endtask
+
+  virtual task run();
+    logic [APB_DATA_W-1:0] value;
+    int record;
+    int update = -1;
+    logic [APB_ADDR_W-1:0] fflags;
+    begin_spec();
+
+    trial(0, 1'b0, value, record);
+    for (int offset = record - 4; record > 0 && offset <= record + 4; offset++) begin
+      int seen;
+      trial(offset, 1'b0, value, seen);
+      check(seen == record, $sformatf("eviction record at accept + %0d, earlier at + %0d", seen, record));
+      if (value[2:0] == 3'b101) begin
+        update = offset - 1;
+        break;
+      end
+    end
+    check(update >= 0, "eviction flags not seen in FFLAGS within four cycles of the record");
+    $display("FFLAGS: record at accept + %0d, updated at accept + %0d", record, update);
+    if (update < 0) return;
+
+    for (int k = -1; k <= 1; k++) begin
+      int seen;
+      trial(update + k, 1'b1, value, seen);
+      fflags = slice_now ? REG_FFLAGS1 : REG_FFLAGS0;
+      read_now(fflags, value);
+      check(value == (k <= 0 ? 32'h5 : 32'h0),
+            $sformatf("FFLAGS%0d cleared %0d cycles after the eviction's flags arrived: 0x%0h, expected 0x%0h",
+                      slice_now, k, value, k <= 0 ? 32'h5 : 32'h0));
+    end
+  endtask
+endclass
+
 function automatic lam_test create_spec_test(string name);
   case (name)
     "fold_triggers": begin fold_triggers_test t = new(); return t; end
@@ -654,6 +922,10 @@ function automatic lam_test create_spec_test(string name);
     "register_races": begin register_races_test t = new(); return t; end
     "apb_during_clear": begin apb_during_clear_test t = new(); return t; end
     "fp_minmax_stored_operand": begin fp_minmax_stored_operand_test t = new(); return t; end
+    "flush_writeback_redirty": begin flush_writeback_redirty_test t = new(); return t; end
+    "flush_after_failed_eviction": begin flush_after_failed_eviction_test t = new(); return t; end
+    "eviction_counter": begin eviction_counter_test t = new(); return t; end
+    "fflags_race": begin fflags_race_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
