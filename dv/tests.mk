@@ -49,7 +49,11 @@ DV_TESTS := \
   flush_writeback_redirty \
   flush_after_failed_eviction \
   eviction_counter \
-  fflags_race
+  fflags_race \
+  flush_walk_order \
+  extent_write_waits \
+  flush_behind_flush \
+  err_log_reset
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

@@ -6,6 +6,7 @@ class lam_spec_test extends lam_model_test;
 
   lam_trace_t flush_records[$];
   int unsigned flush_slices[$];
+  longint unsigned flush_cycles[$];
   longint unsigned irq_first;  // first edge that sampled irq high since the last clear
 
   task automatic begin_spec();
@@ -29,6 +30,7 @@ class lam_spec_test extends lam_model_test;
       end
       // the monitor counts this edge first
       #1ps;
+      while (flush_cycles.size() < flush_records.size()) flush_cycles.push_back(monitor.cycle);
       if (irq_now && irq_first == 0) irq_first = monitor.cycle;
     end
   endtask
@@ -599,9 +601,13 @@ class apb_during_clear_test extends lam_spec_test;
     longint unsigned done;
     longint delay;
 
+    lam_probe probes[NUM_SLICES];
     begin_spec();
     void'(issue(0, fetch_add_req(fresh_line(0), 0, 1)));
+    void'(issue(1, decode_error_req(1)));
+    write_reg(REG_IRQ_ENABLE, 32'hFF);
     wait_quiet();
+    check(env.ctl.irq, "irq low with a decode error pending and enabled");
 
     env.reset(16);
     monitor.reset();
@@ -632,9 +638,35 @@ class apb_during_clear_test extends lam_spec_test;
       end
     end
     env.wait_ready();
-    open_extents(0, 1);
-    void'(issue(0, fetch_add_req(fresh_line(1), 0, 1)));
+
+    // reset values, extents closed, sequence numbers from 0
+    check(!env.ctl.irq, "irq high after reset");
+    read_reg(REG_IRQ_STATUS, value);
+    check(value == 0, $sformatf("IRQ_STATUS 0x%0h after reset", value));
+    read_reg(REG_IRQ_ENABLE, value);
+    check(value == 0, $sformatf("IRQ_ENABLE 0x%0h after reset", value));
+    read_reg(REG_ERR_LOG, value);
+    check(value == 0, $sformatf("ERR_LOG 0 VALID 0x%0h after reset", value));
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      read_reg(s ? REG_FFLAGS1 : REG_FFLAGS0, value);
+      check(value == 0, $sformatf("FFLAGS%0d 0x%0h after reset", s, value));
+      for (int i = 0; i < NUM_EVENTS; i++) begin
+        read_counter(s, i, value);
+        check(value == 0, $sformatf("counter %0d of slice %0d reads 0x%0h after reset", i, s, value));
+      end
+    end
+    read_reg(REG_EXTENT, value);
+    check(value == 0, $sformatf("EXTENT 0 reads 0x%0h after reset", value));
+    probes[0] = issue(2, read_req(fresh_line(0)));
     wait_quiet();
+    expect_rsp(probes[0], ST_ACCESS_ERR, 0, "extent closed by reset");
+    open_extents(0, 1);
+    probes[1] = issue(0, fetch_add_req(fresh_line(1), 0, 1));
+    wait_quiet();
+    expect_rsp(probes[1], ST_OK, 0, "first request of slice 1 after reset");
+    foreach (probes[s])
+      check(probes[s].traced && probes[s].rec.seq == 0,
+            $sformatf("first request of slice %0d after reset has seq %0d", s, probes[s].rec.seq));
   endtask
 endclass
 
@@ -912,6 +944,177 @@ class fflags_race_test extends lam_spec_test;
   endtask
 endclass
 
+// A FLUSH of the whole pool writes the dirty lines of each slice in set
+// order from set 0, and within a set lowest way first. Lines filled into a
+// fresh set take its ways in fill order.
+class flush_walk_order_test extends lam_spec_test;
+  virtual task run();
+    int unsigned sets_used[] = '{17, 3, 29, 8, 0, 12, 31, 21};
+    line_t lines[NUM_SLICES][$];
+    lam_probe flush;
+    begin_spec();
+    foreach (sets_used[i]) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        for (int way = 0; way < 1 + i % 3; way++) begin
+          line_t line = fresh_line(s, sets_used[i]);
+          void'(issue(way, fetch_add_req(line, 0, 1)));
+          wait_quiet();
+          lines[s].push_back(line);
+        end
+      end
+    end
+    flush = issue(3, flush_req(make_line(0, 0, 0), 64'h0000_0200_0000_0000));
+    wait_quiet();
+    expect_rsp(flush, ST_OK, 0, "FLUSH of the pool");
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      line_t order[$] = lines[s];
+      order.sort() with (cache_set_of(item, cache_lines));
+      // sort() is not stable in every simulator, so restore fill order within a set
+      for (int i = 0; i < order.size(); i++) begin
+        int unsigned count = 0;
+        foreach (lines[s][j]) begin
+          if (cache_set_of(lines[s][j], cache_lines) != cache_set_of(order[i], cache_lines)) continue;
+          order[i + count] = lines[s][j];
+          count++;
+        end
+        i += count - 1;
+      end
+      for (int i = 1; i < order.size(); i++) begin
+        longint unsigned earlier_record = monitor.line(order[i-1]).record_cycle(TR_WRITEBACK);
+        longint unsigned record = monitor.line(order[i]).record_cycle(TR_WRITEBACK);
+        check(earlier_record != 0 && record > earlier_record,
+              $sformatf("slice %0d: set %0d line 0x%0h written at %0d, set %0d line 0x%0h at %0d", s,
+                        cache_set_of(order[i-1], cache_lines), order[i-1], earlier_record,
+                        cache_set_of(order[i], cache_lines), order[i], record));
+      end
+    end
+  endtask
+endclass
+
+// An extent write waits for the records of the requests already taken in,
+// including a READ miss waiting for memory and a FLUSH waiting for its walk
+// writeback, but not for the write response of a WRITE miss.
+class extent_write_waits_test extends lam_spec_test;
+  task automatic extent_write(int unsigned extent, output longint unsigned done);
+    env.set_extent(extent, 8'hFF, 1'b1);
+    done = now();
+  endtask
+
+  virtual task run();
+    longint unsigned done;
+    begin_spec();
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      line_t line = fresh_line(s);
+      lam_probe probe;
+      int unsigned first_flush;
+
+      // READ miss held by slow memory
+      set_latency(300);
+      probe = issue(0, read_req(line));
+      while (!probe.accepted) step();
+      step(20);
+      extent_write(5 + s, done);
+      check(probe.traced && done >= probe.trace_cycle,
+            $sformatf("slice %0d: extent write completed at %0d, before the READ miss record at %0d", s, done,
+                      probe.trace_cycle));
+      wait_quiet();
+
+      // WRITE miss with a slow write response
+      set_latency(30);
+      env.mem.write_extra_latency = 300;
+      line = fresh_line(s);
+      probe = issue(1, write_req(line, random_data()));
+      while (!probe.traced) step();
+      step(5);
+      extent_write(7 + s, done);
+      wait_quiet();
+      check(monitor.line(line).b.size() == 1 && done < monitor.line(line).b[0].cycle,
+            $sformatf("slice %0d: extent write completed at %0d, after the WRITE miss response at %0d", s, done,
+                      monitor.line(line).b.size() ? monitor.line(line).b[0].cycle : 0));
+
+      // FLUSH whose walk writeback is slow
+      line = fresh_line(s);
+      void'(issue(2, fetch_add_req(line, 0, 1)));
+      wait_quiet();
+      first_flush = flush_records.size();
+      probe = issue(3, flush_of(line));
+      wait_count(line, "aw", 1);
+      step(5);
+      extent_write(9 + s, done);
+      wait_quiet();
+      env.mem.write_extra_latency = 0;
+      check(flush_records.size() - first_flush == NUM_SLICES,
+            $sformatf("slice %0d: %0d TR_FLUSH records", s, flush_records.size() - first_flush));
+      for (int i = first_flush; i < flush_records.size(); i++)
+        check(done >= flush_cycles[i], $sformatf("slice %0d: extent write completed at %0d, before the TR_FLUSH at %0d",
+                                                  s, done, flush_cycles[i]));
+    end
+  endtask
+endclass
+
+// A host's second FLUSH waits in the port until its first FLUSH's response
+// is valid, and holds the host's later requests behind it.
+class flush_behind_flush_test extends lam_spec_test;
+  virtual task run();
+    begin_spec();
+    set_latency(30);
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      line_t line = fresh_line(s);
+      lam_probe first;
+      lam_probe second;
+      lam_probe later;
+
+      void'(issue(0, fetch_add_req(line, 0, 1)));
+      wait_quiet();
+      env.mem.write_extra_latency = 200;
+      first = issue(4, flush_of(line));
+      second = issue(4, flush_of(fresh_line(1 - s)));
+      later = issue(4, read_req(fresh_line(s)));
+      wait_quiet();
+      env.mem.write_extra_latency = 0;
+      expect_rsp(first, ST_OK, 0, "first FLUSH");
+      expect_rsp(second, ST_OK, 0, "second FLUSH");
+      check(second.accept_cycle < first.response_cycle,
+            $sformatf("slice %0d: second FLUSH accepted at %0d, only after the first answered at %0d", s,
+                      second.accept_cycle, first.response_cycle));
+      check(later.accept_cycle >= first.response_cycle,
+            $sformatf("slice %0d: READ behind the second FLUSH accepted at %0d, before the first FLUSH answered at %0d",
+                      s, later.accept_cycle, first.response_cycle));
+    end
+  endtask
+endclass
+
+// Every word of the error log reads its reset value 0 after a reset, HOST
+// and ADDR too. Only a clear by software keeps them.
+class err_log_reset_test extends lam_spec_test;
+  virtual task run();
+    lam_host_req_t errors[3];
+    logic [APB_DATA_W-1:0] value;
+    begin_spec();
+    errors[0] = decode_error_req(1);
+    errors[1] = read_req(make_line(1, 2, 3, 9));
+    errors[2] = fetch_add_req(fresh_line(0), 1, 1, ET_S64);
+    errors[2].addr[1:0] = 2'b10;
+    foreach (errors[c]) void'(issue(5 + c, errors[c]));
+    wait_quiet();
+    foreach (errors[c]) begin
+      read_reg(REG_ERR_LOG + 16'(16 * c + 4), value);
+      check(value == 5 + c, $sformatf("ERR_LOG %0d HOST %0d before reset", c, value));
+    end
+
+    env.reset(16);
+    monitor.reset();
+    env.wait_ready();
+    foreach (errors[c]) begin
+      for (int word = 0; word < 4; word++) begin
+        read_reg(REG_ERR_LOG + 16'(16 * c + 4 * word), value);
+        check(value == 0, $sformatf("ERR_LOG %0d word %0d reads 0x%0h after reset, 0 expected", c, word, value));
+      end
+    end
+    open_extents(0, 1);
+  endtask
+endclass
+
 function automatic lam_test create_spec_test(string name);
   case (name)
     "fold_triggers": begin fold_triggers_test t = new(); return t; end
@@ -926,6 +1129,10 @@ function automatic lam_test create_spec_test(string name);
     "flush_after_failed_eviction": begin flush_after_failed_eviction_test t = new(); return t; end
     "eviction_counter": begin eviction_counter_test t = new(); return t; end
     "fflags_race": begin fflags_race_test t = new(); return t; end
+    "flush_walk_order": begin flush_walk_order_test t = new(); return t; end
+    "extent_write_waits": begin extent_write_waits_test t = new(); return t; end
+    "flush_behind_flush": begin flush_behind_flush_test t = new(); return t; end
+    "err_log_reset": begin err_log_reset_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
