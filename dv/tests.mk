@@ -53,7 +53,8 @@ DV_TESTS := \
   flush_walk_order \
   extent_write_waits \
   flush_behind_flush \
-  err_log_reset
+  err_log_reset \
+  memory_error_log
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

@@ -1115,6 +1115,122 @@ class err_log_reset_test extends lam_spec_test;
   endtask
 endclass
 
+// Memory errors in the error log, counters and interrupt: a READ miss and a
+// fill answered with an error (class 3) and a failing WRITE miss (class 4)
+// log their requester and the line address << 6. A failed writeback attempt
+// (class 5) raises irq by the fourth cycle after its B, and a second failure
+// shows containment in STATUS from the third cycle after its B.
+class memory_error_log_test extends lam_spec_test;
+  task automatic expect_log(int unsigned cls, line_t line, int host, string name);
+    logic [APB_DATA_W-1:0] value;
+    logic [ADDR_W-1:0] addr = addr_of(line);
+    read_reg(REG_ERR_LOG + 16'(16 * cls), value);
+    check(value == 1, $sformatf("%s: ERR_LOG %0d VALID %0d", name, cls, value));
+    if (host >= 0) begin
+      read_reg(REG_ERR_LOG + 16'(16 * cls + 4), value);
+      check(value == host, $sformatf("%s: ERR_LOG %0d HOST %0d, expected %0d", name, cls, value, host));
+    end
+    read_reg(REG_ERR_LOG + 16'(16 * cls + 8), value);
+    check(value == addr[31:0], $sformatf("%s: ERR_LOG %0d ADDR_LO 0x%0h, expected 0x%0h", name, cls, value,
+                                         addr[31:0]));
+    read_reg(REG_ERR_LOG + 16'(16 * cls + 12), value);
+    check(value == 32'(addr[51:32]), $sformatf("%s: ERR_LOG %0d ADDR_HI 0x%0h", name, cls, value));
+    write_reg(REG_ERR_LOG + 16'(16 * cls), 32'h1);
+  endtask
+
+  task automatic expect_counter(int unsigned slice, int unsigned index, logic [APB_DATA_W-1:0] earlier,
+                                int unsigned rise, string name);
+    logic [APB_DATA_W-1:0] value;
+    read_counter(slice, index, value);
+    check(value - earlier == rise, $sformatf("%s: counter %0d of slice %0d rose by %0d, %0d expected", name, index,
+                                             slice, value - earlier, rise));
+  endtask
+
+  virtual task run();
+    begin_spec();
+    set_latency(40);
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      line_t line;
+      lam_host_req_t req;
+      lam_probe probe;
+      logic [APB_DATA_W-1:0] counts[NUM_EVENTS];
+      logic [APB_DATA_W-1:0] value;
+      int unsigned set;
+      longint unsigned b_cycle;
+
+      write_reg(REG_IRQ_STATUS, 32'hFF);
+      for (int c = 0; c < 8; c++) write_reg(REG_ERR_LOG + 16'(16 * c), 32'h1);
+      for (int i = 0; i < NUM_EVENTS; i++) read_counter(s, i, counts[i]);
+
+      // READ miss
+      line = fresh_line(s);
+      env.mem.read_err_lines[line] = 1;
+      probe = issue(6, read_req(line));
+      wait_quiet();
+      expect_rsp(probe, ST_MEM_ERR, 1, "READ miss error");
+      expect_log(3, line, 6, "READ miss error");
+      expect_counter(s, 13, counts[13], 1, "READ miss error");
+
+      // fill of a FETCH_ADD at a nonzero offset
+      line = fresh_line(s);
+      env.mem.read_err_lines[line] = 1;
+      probe = issue(2, fetch_add_req(line, 5, 1));
+      wait_quiet();
+      expect_rsp(probe, ST_MEM_ERR, 1, "fill error");
+      expect_log(3, line, 2, "fill error");
+      expect_counter(s, 13, counts[13], 2, "fill error");
+
+      // WRITE miss with addr[5:0] set
+      line = fresh_line(s);
+      env.mem.write_err_lines[line] = 1;
+      req = write_req(line, random_data());
+      req.addr[5:0] = 6'h2C;
+      probe = issue(3, req);
+      wait_quiet();
+      expect_rsp(probe, ST_MEM_ERR, 0, "WRITE miss error");
+      expect_log(4, line, 3, "WRITE miss error");
+      expect_counter(s, 14, counts[14], 1, "WRITE miss error");
+      read_reg(REG_IRQ_STATUS, value);
+      check(value == 32'h18, $sformatf("slice %0d: IRQ_STATUS 0x%0h after read and write errors, 0x18 expected", s,
+                                       value));
+
+      // eviction writeback failing once, then twice
+      write_reg(REG_IRQ_ENABLE, 32'h20);
+      for (int failures = 1; failures <= 2; failures++) begin
+        line_t other;
+        lam_probe fill;
+        take_set(s, set);
+        line = fresh_line(s, set);
+        other = fresh_line(s, set);
+        pin_ways(s, set);
+        fill = issue(0, fetch_add_req(line, 1, 5));
+        wait_done(fill);
+        write_reg(REG_IRQ_STATUS, 32'hFF);
+        irq_first = 0;
+        env.mem.write_err_lines[line] = failures;
+        void'(issue(1, fetch_add_req(other, 0, 1)));
+        wait_count(line, "b", failures);
+        if (failures == 2) begin
+          b_cycle = event_cycle(line, "b", 1);
+          apb_at(b_cycle + 3, 1'b0, REG_STATUS, '0, value);
+          check(value[8+s], $sformatf("slice %0d: STATUS 0x%0h in the third cycle after the second failure", s, value));
+        end
+        step(5);
+        b_cycle = event_cycle(line, "b", 0);
+        check(irq_first != 0 && irq_first <= b_cycle + 4,
+              $sformatf("slice %0d: irq first high %0d cycles after the failed writeback's B, by 4 expected", s,
+                        irq_first == 0 ? -1 : longint'(irq_first) - longint'(b_cycle)));
+        wait_quiet();
+        expect_log(5, line, -1, $sformatf("writeback failing %0d times", failures));
+        expect_counter(s, 15, counts[15], failures == 1 ? 1 : 3, "writeback errors");
+        expect_counter(s, 16, counts[16], failures - 1, "containment");
+      end
+      write_reg(REG_IRQ_ENABLE, 32'h0);
+      renew();
+    end
+  endtask
+endclass
+
 function automatic lam_test create_spec_test(string name);
   case (name)
     "fold_triggers": begin fold_triggers_test t = new(); return t; end
@@ -1133,6 +1249,7 @@ function automatic lam_test create_spec_test(string name);
     "extent_write_waits": begin extent_write_waits_test t = new(); return t; end
     "flush_behind_flush": begin flush_behind_flush_test t = new(); return t; end
     "err_log_reset": begin err_log_reset_test t = new(); return t; end
+    "memory_error_log": begin memory_error_log_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
