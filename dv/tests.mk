@@ -54,7 +54,8 @@ DV_TESTS := \
   extent_write_waits \
   flush_behind_flush \
   err_log_reset \
-  memory_error_log
+  memory_error_log \
+  apb_access_rules
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

@@ -1091,6 +1091,13 @@ class err_log_reset_test extends lam_spec_test;
     lam_host_req_t errors[3];
     logic [APB_DATA_W-1:0] value;
     begin_spec();
+    foreach (errors[c]) begin
+      for (int word = 1; word < 4; word++) begin
+        read_reg(REG_ERR_LOG + 16'(16 * c + 4 * word), value);
+        check(value === 0, $sformatf("ERR_LOG %0d word %0d reads 0x%0h after the first reset, 0 expected", c, word,
+                                     value));
+      end
+    end
     errors[0] = decode_error_req(1);
     errors[1] = read_req(make_line(1, 2, 3, 9));
     errors[2] = fetch_add_req(fresh_line(0), 1, 1, ET_S64);
@@ -1231,6 +1238,128 @@ class memory_error_log_test extends lam_spec_test;
   endtask
 endclass
 
+// APB access rules: PSTRB and PPROT are ignored and a write writes the whole
+// register, a misaligned or unmapped offset gets PSLVERR and writes nothing,
+// a read-only word ignores a write without error, a write takes effect at the
+// end of its setup cycle, registers answer with no wait state and the extent
+// window with 1 to 8.
+class apb_access_rules_test extends lam_spec_test;
+  // one access with the given strobes, from the next edge; returns the edge
+  // that ended the setup cycle and the edge that completed it
+  task automatic access(bit write, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata, logic [3:0] strobes,
+                        output logic [APB_DATA_W-1:0] rdata, output bit slverr, output longint unsigned setup,
+                        output longint unsigned done);
+    virtual lam_apb_if port = env.apb.vif;
+    int unsigned edges = 0;
+    while (env.apb.busy) step();
+    env.apb.busy = 1'b1;
+    @(negedge env.ctl.clk);
+    port.psel = 1'b1;
+    port.penable = 1'b0;
+    port.pwrite = write;
+    port.paddr = addr;
+    port.pwdata = wdata;
+    port.pstrb = strobes;
+    port.pprot = 3'b111;
+    setup = now() + 1;
+    @(negedge env.ctl.clk);
+    port.penable = 1'b1;
+    do begin
+      @(posedge env.ctl.clk);
+      edges++;
+    end while (!port.pready && edges < 100);
+    done = setup + edges;
+    rdata = port.prdata;
+    slverr = port.pslverr;
+    @(negedge env.ctl.clk);
+    port.psel = 1'b0;
+    port.penable = 1'b0;
+    port.pstrb = '0;
+    port.pprot = '0;
+    env.apb.busy = 1'b0;
+  endtask
+
+  task automatic expect_access(bit write, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata,
+                               logic [3:0] strobes, bit error, string name, output logic [APB_DATA_W-1:0] rdata);
+    bit slverr;
+    longint unsigned setup;
+    longint unsigned done;
+    access(write, addr, wdata, strobes, rdata, slverr, setup, done);
+    check(slverr == error, $sformatf("%s of 0x%04h: PSLVERR %b, %b expected", name, addr, slverr, error));
+    if (error && !write) check(rdata == 0, $sformatf("%s of 0x%04h: reads 0x%0h with PSLVERR", name, addr, rdata));
+    if (addr < REG_EXTENT || error)
+      check(done == setup + 1, $sformatf("%s of 0x%04h: %0d wait states, none expected", name, addr,
+                                         done - setup - 1));
+    else if (!write)
+      check(done >= setup + 2 && done <= setup + 9,
+            $sformatf("%s of 0x%04h: %0d wait states, 1 to 8 expected", name, addr, done - setup - 1));
+  endtask
+
+  task automatic expect_value(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] value, string name);
+    logic [APB_DATA_W-1:0] data;
+    expect_access(1'b0, addr, '0, 4'h0, 1'b0, name, data);
+    check(data == value, $sformatf("%s: 0x%04h reads 0x%0h, 0x%0h expected", name, addr, data, value));
+  endtask
+
+  virtual task run();
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] id;
+    bit slverr;
+    longint unsigned setup;
+    longint unsigned done;
+    lam_host_req_t error;
+    begin_spec();
+
+    // strobes and protection ignored
+    expect_access(1'b1, REG_IRQ_ENABLE, 32'hA5, 4'h0, 1'b0, "write with PSTRB 0", data);
+    expect_value(REG_IRQ_ENABLE, 32'hA5, "IRQ_ENABLE after a write with PSTRB 0");
+    expect_access(1'b1, REG_IRQ_ENABLE, 32'h5A, 4'h2, 1'b0, "write with PSTRB 2", data);
+    expect_value(REG_IRQ_ENABLE, 32'h5A, "IRQ_ENABLE after a write with PSTRB 2");
+    expect_access(1'b1, REG_EXTENT + 16'(4 * 3), 32'h1C3, 4'h2, 1'b0, "extent write with PSTRB 2", data);
+    expect_value(REG_EXTENT + 16'(4 * 3), 32'h1C3, "EXTENT 3 after a write with PSTRB 2");
+    expect_access(1'b1, counter_addr(1, 2), 32'h1234_5678, 4'h1, 1'b0, "counter write with PSTRB 1", data);
+    expect_value(counter_addr(1, 2), 32'h1234_5678, "counter after a write with PSTRB 1");
+    expect_access(1'b1, counter_addr(1, 2), 32'h0, 4'hF, 1'b0, "counter write", data);
+
+    // misaligned and unmapped offsets
+    expect_access(1'b1, REG_IRQ_ENABLE + 1, 32'hFF, 4'hF, 1'b1, "misaligned write", data);
+    expect_access(1'b1, REG_IRQ_ENABLE + 2, 32'hFF, 4'hF, 1'b1, "misaligned write", data);
+    expect_access(1'b1, REG_EXTENT + 16'(4 * 3) + 3, 32'h0, 4'hF, 1'b1, "misaligned extent write", data);
+    expect_access(1'b1, counter_addr(0, 0) + 1, 32'h77, 4'hF, 1'b1, "misaligned counter write", data);
+    expect_access(1'b0, REG_ID + 2, 32'h0, 4'h0, 1'b1, "misaligned read", data);
+    expect_access(1'b0, REG_ERR_LOG + 16'(16 * 8), 32'h0, 4'h0, 1'b1, "read past the error log", data);
+    expect_access(1'b1, REG_ERR_LOG + 16'(16 * 8), 32'h1, 4'hF, 1'b1, "write past the error log", data);
+    expect_access(1'b0, 16'h0400, 32'h0, 4'h0, 1'b1, "read of 0x0400", data);
+    expect_value(REG_IRQ_ENABLE, 32'h5A, "IRQ_ENABLE after misaligned writes");
+    expect_value(REG_EXTENT + 16'(4 * 3), 32'h1C3, "EXTENT 3 after a misaligned write");
+    expect_value(counter_addr(0, 0), 32'h0 + 0, "counter 0 after a misaligned write");
+
+    // read-only words, with the error log holding a known record
+    error = decode_error_req(0);
+    void'(issue(1, error));
+    wait_quiet();
+    id = 32'h4C41_4D10;
+    expect_access(1'b1, REG_ID, 32'h0, 4'hF, 1'b0, "write of ID", data);
+    expect_access(1'b1, REG_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b0, "write of STATUS", data);
+    expect_access(1'b1, REG_ERR_LOG + 4, 32'h7, 4'hF, 1'b0, "write of ERR_LOG HOST", data);
+    expect_access(1'b1, REG_ERR_LOG + 8, 32'hFFFF_FFFF, 4'hF, 1'b0, "write of ERR_LOG ADDR_LO", data);
+    expect_value(REG_ID, id, "ID after a write");
+    expect_value(REG_STATUS, 32'h1, "STATUS after a write");
+    expect_value(REG_ERR_LOG + 4, 32'h1, "ERR_LOG 0 HOST after a write");
+    expect_value(REG_ERR_LOG + 8, error.addr[31:0], "ERR_LOG 0 ADDR_LO after a write");
+
+    // a write takes effect at the end of its setup cycle
+    write_reg(REG_IRQ_ENABLE, 32'h0);
+    irq_first = 0;
+    access(1'b1, REG_IRQ_ENABLE, 32'h1, 4'hF, data, slverr, setup, done);
+    step(2);
+    check(irq_first == setup + 1, $sformatf("irq first high at edge %0d, the setup cycle of IRQ_ENABLE ended at %0d",
+                                            irq_first, setup));
+    write_reg(REG_IRQ_ENABLE, 32'h0);
+    write_reg(REG_IRQ_STATUS, 32'hFF);
+  endtask
+endclass
+
 function automatic lam_test create_spec_test(string name);
   case (name)
     "fold_triggers": begin fold_triggers_test t = new(); return t; end
@@ -1250,6 +1379,7 @@ function automatic lam_test create_spec_test(string name);
     "flush_behind_flush": begin flush_behind_flush_test t = new(); return t; end
     "err_log_reset": begin err_log_reset_test t = new(); return t; end
     "memory_error_log": begin memory_error_log_test t = new(); return t; end
+    "apb_access_rules": begin apb_access_rules_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
