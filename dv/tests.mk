@@ -55,7 +55,9 @@ DV_TESTS := \
   flush_behind_flush \
   err_log_reset \
   memory_error_log \
-  apb_access_rules
+  apb_access_rules \
+  trace_fields \
+  fill_error_write_waiters
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

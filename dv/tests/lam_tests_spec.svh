@@ -1360,6 +1360,146 @@ class apb_access_rules_test extends lam_spec_test;
   endtask
 endclass
 
+// The fields of each record kind that the specification fixes: fold,
+// eviction and walk writeback, fold-and-writeback, poison rewrite and FLUSH
+// records, and a sequence number that rises by one for every request and
+// FLUSH half taken in, intake errors included.
+class trace_fields_test extends lam_spec_test;
+  function lam_trace_t last_record(line_t line, lam_trace_kind_e kind);
+    lam_line_history history = monitor.line(line);
+    lam_trace_t rec = '0;
+    foreach (history.records[i]) if (history.records[i].kind == kind) rec = history.records[i];
+    return rec;
+  endfunction
+
+  function void expect_fields(lam_trace_t rec, lam_trace_kind_e kind, int unsigned host, logic [TAG_W-1:0] tag,
+                              lam_op_e op, lam_etype_e etype, bit miss, int poison, string name);
+    check(rec.kind == kind && rec.host == host && rec.tag == tag && rec.op == op && rec.etype == etype
+          && rec.seq == 0 && rec.status == ST_OK && rec.miss == miss && (poison < 0 || rec.poison == 1'(poison)),
+          $sformatf("%s: %s host %0d tag %0d op %s etype %s seq %0d status %s miss %b poison %b, expected %s host %0d tag %0d op %s etype %s seq 0 status ST_OK miss %b",
+                    name, rec.kind.name(), rec.host, rec.tag, rec.op.name(), rec.etype.name(), rec.seq,
+                    rec.status.name(), rec.miss, rec.poison, kind.name(), host, tag, op.name(), etype.name(), miss));
+  endfunction
+
+  virtual task run();
+    begin_spec();
+    set_latency(40);
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      line_t line;
+      line_t other;
+      lam_probe probe;
+      lam_probe flush;
+      lam_probe probes[$];
+      int unsigned set;
+      int unsigned first_flush;
+      logic [SEQ_W-1:0] seq;
+
+      // fold ahead of a READ
+      if (env.sb.combine) begin
+        line = fresh_line(s);
+        void'(issue(0, fadd_req(line, ET_F32, 64'(F32_ONE))));
+        wait_quiet();
+        probe = issue(3, read_req(line));
+        wait_quiet();
+        expect_fields(last_record(line, TR_FOLD), TR_FOLD, 0, 0, OP_READ, ET_F32, 1'b0, 0, "fold");
+      end
+
+      // walk writeback, and the fold-and-writeback of an accumulating line
+      line = fresh_line(s);
+      void'(issue(0, fetch_add_req(line, 0, 1)));
+      other = fresh_line(s);
+      void'(issue(1, fadd_req(other, ET_F32, 64'(F32_ONE))));
+      wait_quiet();
+      flush = issue(5, flush_of(line));
+      wait_quiet();
+      expect_fields(last_record(line, TR_WRITEBACK), TR_WRITEBACK, 5, flush.req.tag, OP_FLUSH, ET_S8, 1'b1, 0,
+                    "walk writeback");
+      flush = issue(6, flush_of(other));
+      wait_quiet();
+      expect_fields(last_record(other, TR_WRITEBACK), TR_WRITEBACK, 6, flush.req.tag, OP_FLUSH, ET_S8, 1'b1, 0,
+                    "fold-and-writeback");
+      check(records_of(other, TR_FOLD) == 0, $sformatf("line 0x%0h: walk of an accumulating line emitted %0d fold records",
+                                                      other, records_of(other, TR_FOLD)));
+
+      // eviction writeback
+      take_set(s, set);
+      line = fresh_line(s, set);
+      other = fresh_line(s, set);
+      pin_ways(s, set);
+      probe = issue(0, fetch_add_req(line, 1, 5));
+      wait_done(probe);
+      void'(issue(1, fetch_add_req(other, 0, 1)));
+      wait_quiet();
+      expect_fields(last_record(line, TR_WRITEBACK), TR_WRITEBACK, 0, 0, OP_READ, ET_S8, 1'b1, 0,
+                    "eviction writeback");
+
+      // poison rewrite
+      line = fresh_line(s);
+      env.mem.read_err_lines[line] = 1;
+      probe = issue(4, read_req(line));
+      wait_quiet();
+      expect_fields(last_record(line, TR_POISON_WB), TR_POISON_WB, 4, probe.req.tag, OP_READ, ET_S8, 1'b1, 1,
+                    "poison rewrite");
+      check(last_record(line, TR_POISON_WB).flags == 0, "poison rewrite record with flags");
+
+      // sequence numbers: READ, decode error, FLUSH, FETCH_ADD, one at a time
+      line = fresh_line(s);
+      first_flush = flush_records.size();
+      probes.push_back(issue(2, read_req(line)));
+      wait_quiet();
+      probes.push_back(issue(2, decode_error_req(s)));
+      wait_quiet();
+      flush = issue(2, flush_of(line));
+      wait_quiet();
+      probes.push_back(issue(2, fetch_add_req(line, 0, 1)));
+      wait_quiet();
+      seq = probes[0].rec.seq;
+      check(probes[1].rec.seq == SEQ_W'(seq + 1) && probes[2].rec.seq == SEQ_W'(seq + 3),
+            $sformatf("slice %0d: sequence numbers %0d, %0d (decode error), FLUSH, %0d", s, probes[0].rec.seq,
+                      probes[1].rec.seq, probes[2].rec.seq));
+      for (int i = first_flush; i < flush_records.size(); i++) begin
+        if (flush_slices[i] == s)
+          check(flush_records[i].seq == SEQ_W'(seq + 2),
+                $sformatf("slice %0d: FLUSH half seq %0d, %0d expected", s, flush_records[i].seq, SEQ_W'(seq + 2)));
+      end
+      check(!probes[1].rec.miss, "intake error record with miss 1");
+    end
+  endtask
+endclass
+
+// Waiters of every kind behind a fill that fails: the line is cached Dirty
+// and poisoned, a partial WRITE keeps the poison and a full WRITE clears it.
+class fill_error_write_waiters_test extends lam_spec_test;
+  virtual task run();
+    begin_spec();
+    set_latency(40);
+    for (int variant = 0; variant < 4; variant++) begin
+      line_t line = fresh_line(variant % 2);
+      lam_probe probes[$];
+      env.mem.read_err_lines[line] = 1;
+      env.mem.decerr_permille = variant >= 2 ? 1000 : 0;
+      probes.push_back(issue(0, variant % 2 ? request(OP_ADD_P, ET_U16, addr_of(line), '1, random_data())
+                                            : fetch_add_req(line, 2, 1)));
+      probes.push_back(issue(1, write_req(line, random_data(), 64'h0000_FFFF_0000_00FF), 1));
+      probes.push_back(issue(2, read_req(line), 1));
+      probes.push_back(issue(3, fetch_add_req(line, 4, 3), 1));
+      probes.push_back(issue(4, write_req(line, random_data()), 2));
+      probes.push_back(issue(5, read_req(line), 2));
+      probes.push_back(issue(6, atomic_req(OP_CAS, ET_U32, line, 3, '0, 128'h7), 2));
+      probes.push_back(issue(7, read_req(line), 3));
+      wait_quiet();
+      env.mem.decerr_permille = 0;
+      expect_rsp(probes[0], ST_MEM_ERR, 1, "owner of the failed fill");
+      expect_rsp(probes[1], ST_OK, 0, "partial WRITE waiter");
+      expect_rsp(probes[2], ST_OK, 1, "READ after the partial WRITE");
+      expect_rsp(probes[3], ST_OK, 1, "FETCH_ADD on the poisoned line");
+      expect_rsp(probes[4], ST_OK, 0, "full WRITE waiter");
+      expect_rsp(probes[5], ST_OK, 0, "READ after the full WRITE");
+      expect_rsp(probes[7], ST_OK, 0, "READ after the CAS");
+    end
+  endtask
+endclass
+
 function automatic lam_test create_spec_test(string name);
   case (name)
     "fold_triggers": begin fold_triggers_test t = new(); return t; end
@@ -1380,6 +1520,8 @@ function automatic lam_test create_spec_test(string name);
     "err_log_reset": begin err_log_reset_test t = new(); return t; end
     "memory_error_log": begin memory_error_log_test t = new(); return t; end
     "apb_access_rules": begin apb_access_rules_test t = new(); return t; end
+    "trace_fields": begin trace_fields_test t = new(); return t; end
+    "fill_error_write_waiters": begin fill_error_write_waiters_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
