@@ -57,7 +57,9 @@ DV_TESTS := \
   memory_error_log \
   apb_access_rules \
   trace_fields \
-  fill_error_write_waiters
+  fill_error_write_waiters \
+  poison_rewrite_retry \
+  error_bursts
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

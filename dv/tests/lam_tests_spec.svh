@@ -1500,6 +1500,85 @@ class fill_error_write_waiters_test extends lam_spec_test;
   endtask
 endclass
 
+// A poison rewrite whose first attempt fails is reissued with the same ID and
+// WUSER 1, and the waiters on the line read it only after the reissue's
+// response, poisoned.
+class poison_rewrite_retry_test extends lam_spec_test;
+  virtual task run();
+    begin_spec();
+    set_latency(40);
+    for (int variant = 0; variant < 4; variant++) begin
+      line_t line = fresh_line(variant % 2);
+      lam_probe probes[$];
+      lam_line_history history;
+      env.mem.read_err_lines[line] = 1;
+      env.mem.write_err_lines[line] = 1;
+      env.mem.decerr_permille = variant >= 2 ? 1000 : 0;
+      probes.push_back(issue(0, read_req(line)));
+      probes.push_back(issue(1, read_req(line), 2));
+      probes.push_back(issue(2, fetch_add_req(line, 1, 1), 2));
+      probes.push_back(issue(3, write_req(line, random_data(), 64'hFF00), 3));
+      probes.push_back(issue(4, read_req(line), 3));
+      wait_quiet();
+      env.mem.decerr_permille = 0;
+      history = monitor.line(line);
+      expect_rsp(probes[0], ST_MEM_ERR, 1, "READ miss error");
+      expect_rsp(probes[1], ST_OK, 1, "READ waiter");
+      expect_rsp(probes[2], ST_OK, 1, "FETCH_ADD waiter");
+      expect_rsp(probes[3], ST_OK, 0, "partial WRITE waiter");
+      expect_rsp(probes[4], ST_OK, 1, "READ after the partial WRITE");
+      check(history.b.size() >= 2 && history.b[0].resp[1] && !history.b[1].resp[1],
+            $sformatf("line 0x%0h: poison rewrite and its reissue not seen", line));
+      if (history.b.size() >= 2)
+        for (int i = 1; i < probes.size(); i++)
+          check(probes[i].trace_cycle > history.b[1].cycle,
+                $sformatf("line 0x%0h: waiter %0d took effect at %0d, before the reissued rewrite answered at %0d",
+                          line, i, probes[i].trace_cycle, history.b[1].cycle));
+    end
+  endtask
+endclass
+
+// Eight hosts send errors of one class to one slice in the same cycle. The
+// slice takes them in one a cycle, counts each, and the error log keeps the
+// first one taken in. A counter at 0xFFFFFFFF wraps to 0.
+class error_bursts_test extends lam_spec_test;
+  virtual task run();
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] earlier;
+    begin_spec();
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      lam_probe probes[NUM_HOSTS];
+      longint unsigned accept;
+      int first = -1;
+      write_reg(REG_ERR_LOG, 32'h1);
+      read_now(counter_addr(s, 1), earlier);
+      step();
+      accept = now() + 4;
+      foreach (probes[h]) probes[h] = issue_at(h, decode_error_req(s), accept);
+      wait_quiet();
+      foreach (probes[h]) begin
+        check(probes[h].accept_cycle == accept, $sformatf("host %0d error accepted at %0d, %0d planned", h,
+                                                          probes[h].accept_cycle, accept));
+        expect_rsp(probes[h], ST_DECODE_ERR, 0, "burst");
+        if (first < 0 || SEQ_W'(probes[h].rec.seq - probes[first].rec.seq) > (1 << (SEQ_W - 1))) first = h;
+      end
+      read_counter(s, 1, value);
+      check(value - earlier == NUM_HOSTS, $sformatf("slice %0d: decode_err counter rose by %0d, %0d expected", s,
+                                                    value - earlier, NUM_HOSTS));
+      read_reg(REG_ERR_LOG + 4, value);
+      check(value == first, $sformatf("slice %0d: ERR_LOG 0 HOST %0d, the first taken in was host %0d", s, value,
+                                      first));
+      read_reg(REG_ERR_LOG + 8, value);
+      check(value == probes[first].req.addr[31:0], $sformatf("slice %0d: ERR_LOG 0 ADDR_LO 0x%0h", s, value));
+
+      write_reg(counter_addr(s, 1), 32'hFFFF_FFFF);
+      void'(issue(0, decode_error_req(s)));
+      read_now(counter_addr(s, 1), value);
+      check(value == 0, $sformatf("slice %0d: decode_err counter at 0xFFFFFFFF reads 0x%0h after one more", s, value));
+    end
+  endtask
+endclass
+
 function automatic lam_test create_spec_test(string name);
   case (name)
     "fold_triggers": begin fold_triggers_test t = new(); return t; end
@@ -1522,6 +1601,8 @@ function automatic lam_test create_spec_test(string name);
     "apb_access_rules": begin apb_access_rules_test t = new(); return t; end
     "trace_fields": begin trace_fields_test t = new(); return t; end
     "fill_error_write_waiters": begin fill_error_write_waiters_test t = new(); return t; end
+    "poison_rewrite_retry": begin poison_rewrite_retry_test t = new(); return t; end
+    "error_bursts": begin error_bursts_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
