@@ -59,7 +59,8 @@ DV_TESTS := \
   trace_fields \
   fill_error_write_waiters \
   poison_rewrite_retry \
-  error_bursts
+  error_bursts \
+  flush_range_edges
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

@@ -1579,6 +1579,67 @@ class error_bursts_test extends lam_spec_test;
   endtask
 endclass
 
+// FLUSH ranges at their edges: a range that ends on a line boundary, one that
+// reaches one byte into the next line, lengths that pass the top of the pool
+// or 2^64 (covering every line from addr up), and length zero.
+class flush_range_edges_test extends lam_spec_test;
+  line_t dirty[$];
+
+  task automatic make_dirty(line_t lines[$]);
+    dirty = lines;
+    foreach (lines[i]) void'(issue(i % NUM_HOSTS, fetch_add_req(lines[i], 0, 1)));
+    wait_quiet();
+  endtask
+
+  // FLUSH of [addr, addr + length), then each line written or not
+  task automatic expect_flush(logic [ADDR_W-1:0] addr, logic [63:0] length, bit written[$], string name);
+    int unsigned earlier[$];
+    lam_probe flush;
+    lam_host_req_t req = request(OP_FLUSH, ET_U64, addr, '0, random_data());
+    req.data[63:0] = length;
+    foreach (dirty[i]) earlier.push_back(records_of(dirty[i], TR_WRITEBACK));
+    flush = issue(0, req);
+    wait_quiet();
+    expect_rsp(flush, ST_OK, 0, name);
+    foreach (dirty[i])
+      check(records_of(dirty[i], TR_WRITEBACK) - earlier[i] == int'(written[i]),
+            $sformatf("%s (addr 0x%0h length 0x%0h): line 0x%0h written %0d times, %0d expected", name, addr, length,
+                      dirty[i], records_of(dirty[i], TR_WRITEBACK) - earlier[i], written[i]));
+  endtask
+
+  virtual task run();
+    line_t base = make_line(0, 5, 16'h0123, 3);
+    line_t top = {LINE_ADDR_W{1'b1}};
+    line_t lines[$];
+    logic [ADDR_W-1:0] start_addr;
+    begin_spec();
+    open_extents(3, 1);
+    open_extents(8191, 1);
+    lines = '{base - 1, base, base + 1, base + 2, top - 1, top};
+
+    // end on a line boundary, then one byte past it
+    make_dirty(lines);
+    start_addr = addr_of(base, 6'h20);
+    expect_flush(start_addr, 64'h20, '{0, 1, 0, 0, 0, 0}, "range ending on a line boundary");
+    make_dirty(lines);
+    expect_flush(start_addr, 64'h21, '{0, 1, 1, 0, 0, 0}, "range one byte into the next line");
+    make_dirty(lines);
+    expect_flush(start_addr, 64'h0, '{0, 0, 0, 0, 0, 0}, "length zero");
+    expect_flush(addr_of(base - 1), 64'h100, '{1, 1, 1, 1, 0, 0}, "four lines");
+
+    // lengths past the top of the pool and past 2^64
+    make_dirty(lines);
+    expect_flush(start_addr, 64'h0000_0200_0000_0000, '{0, 1, 1, 1, 1, 1}, "length 2^41");
+    make_dirty(lines);
+    expect_flush(start_addr, 64'hFFFF_FFFF_FFFF_FFFF, '{0, 1, 1, 1, 1, 1}, "length 2^64 - 1");
+    make_dirty(lines);
+    expect_flush(start_addr, 64'hFFFF_FFFF_FFFF_FFE1, '{0, 1, 1, 1, 1, 1}, "end past 2^64");
+    make_dirty(lines);
+    expect_flush(addr_of(top, 6'h3F), 64'hFFFF_FFFF_FFFF_FFFF, '{0, 0, 0, 0, 0, 1}, "last byte of the pool");
+    expect_flush(addr_of(top - 1), 64'h40, '{0, 0, 0, 0, 1, 0}, "second to last line");
+  endtask
+endclass
+
 function automatic lam_test create_spec_test(string name);
   case (name)
     "fold_triggers": begin fold_triggers_test t = new(); return t; end
@@ -1603,6 +1664,7 @@ function automatic lam_test create_spec_test(string name);
     "fill_error_write_waiters": begin fill_error_write_waiters_test t = new(); return t; end
     "poison_rewrite_retry": begin poison_rewrite_retry_test t = new(); return t; end
     "error_bursts": begin error_bursts_test t = new(); return t; end
+    "flush_range_edges": begin flush_range_edges_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
