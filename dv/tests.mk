@@ -60,7 +60,8 @@ DV_TESTS := \
   fill_error_write_waiters \
   poison_rewrite_retry \
   error_bursts \
-  flush_range_edges
+  flush_range_edges \
+  flush_waits_posted_elsewhere
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

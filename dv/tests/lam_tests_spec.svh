@@ -1640,6 +1640,32 @@ class flush_range_edges_test extends lam_spec_test;
   endtask
 endclass
 
+// A FLUSH completes only after every posted op that its host sent before it
+// has entered its line, whatever the line's address. The posted ops miss on
+// slow fills, and the FLUSH covers other lines of either slice.
+class flush_waits_posted_elsewhere_test extends lam_spec_test;
+  virtual task run();
+    begin_spec();
+    for (int variant = 0; variant < 4; variant++) begin
+      line_t posted_line = fresh_line(variant % 2);
+      line_t flushed = fresh_line(variant / 2);
+      lam_probe posted;
+      lam_probe flush;
+      set_latency(300);
+      posted = issue(3, variant % 2 ? fadd_req(posted_line, ET_F64, F64_ONE)
+                                    : request(OP_ADD_P, ET_U32, addr_of(posted_line), '1, random_data()));
+      flush = issue(3, flush_of(flushed), variant);
+      wait_quiet();
+      set_latency(30);
+      expect_rsp(posted, ST_OK, 0, "posted op on a slow fill");
+      expect_rsp(flush, ST_OK, 0, "FLUSH of another line");
+      check(posted.traced && flush.response_cycle > posted.trace_cycle,
+            $sformatf("FLUSH of line 0x%0h answered at %0d, before the posted op to line 0x%0h entered it at %0d",
+                      flushed, flush.response_cycle, posted_line, posted.trace_cycle));
+    end
+  endtask
+endclass
+
 function automatic lam_test create_spec_test(string name);
   case (name)
     "fold_triggers": begin fold_triggers_test t = new(); return t; end
@@ -1665,6 +1691,7 @@ function automatic lam_test create_spec_test(string name);
     "poison_rewrite_retry": begin poison_rewrite_retry_test t = new(); return t; end
     "error_bursts": begin error_bursts_test t = new(); return t; end
     "flush_range_edges": begin flush_range_edges_test t = new(); return t; end
+    "flush_waits_posted_elsewhere": begin flush_waits_posted_elsewhere_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
