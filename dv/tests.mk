@@ -61,7 +61,12 @@ DV_TESTS := \
   poison_rewrite_retry \
   error_bursts \
   flush_range_edges \
-  flush_waits_posted_elsewhere
+  flush_waits_posted_elsewhere \
+  flush_rewrite_between_walks \
+  two_flushes_one_line_early \
+  poison_rewrite_retry_early \
+  fill_error_write_waiters_early \
+  flush_writeback_redirty_early
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

@@ -1666,6 +1666,55 @@ class flush_waits_posted_elsewhere_test extends lam_spec_test;
   endtask
 endclass
 
+// Two FLUSHes over one line with a posted op between their walks: the first
+// walk writes the line and takes its flags, the posted op makes it Dirty
+// again while that write is in flight, and the second walk writes it again
+// with the new flags, after the first write's response.
+class flush_rewrite_between_walks_test extends lam_spec_test;
+  virtual task run();
+    begin_spec();
+    set_latency(30);
+    for (int gap = 0; gap <= 40; gap += 4) begin
+      line_t line = fresh_line((gap / 4) % 2);
+      lam_probe first;
+      lam_probe posted;
+      lam_probe second;
+      lam_line_history history;
+      int unsigned writebacks;
+
+      void'(issue(0, uniform_write(line, F64_MAX)));
+      wait_quiet();
+      void'(issue(1, fadd_req(line, ET_F64, F64_MAX, 1)));
+      wait_quiet();
+      writebacks = records_of(line, TR_WRITEBACK);
+      env.mem.write_extra_latency = 100;
+      first = issue(2, flush_of(line));
+      // the largest finite value plus 2^-52 is inexact only
+      posted = issue(3, fadd_req(line, ET_F64, 64'h3CB0_0000_0000_0000, 4), gap);
+      second = issue(4, flush_of(line), gap + 2);
+      wait_quiet();
+      env.mem.write_extra_latency = 0;
+
+      history = monitor.line(line);
+      expect_rsp(first, ST_OK, 0, "first FLUSH");
+      expect_rsp(second, ST_OK, 0, "second FLUSH");
+      if (posted.trace_cycle < history.record_cycle(TR_WRITEBACK, writebacks)) begin
+        note("posted op before the first walk", 1);
+        continue;
+      end
+      note("posted op between the walks", 1);
+      check(records_of(line, TR_WRITEBACK) - writebacks == 2,
+            $sformatf("line 0x%0h: %0d walk writebacks, two expected", line, records_of(line, TR_WRITEBACK) - writebacks));
+      check(first.rsp.flags == 5'b00101, $sformatf("line 0x%0h: first FLUSH flags %b, 00101 expected", line,
+                                                   first.rsp.flags));
+      if (history.aw.size() >= 2 && history.b.size() >= 2)
+        check(history.aw[history.aw.size()-1].cycle > history.b[history.b.size()-2].cycle,
+              $sformatf("line 0x%0h: second walk writeback sent before the first answered", line));
+    end
+    require_some("posted op between the walks", 1, 1, 3);
+  endtask
+endclass
+
 function automatic lam_test create_spec_test(string name);
   case (name)
     "fold_triggers": begin fold_triggers_test t = new(); return t; end
@@ -1692,6 +1741,7 @@ function automatic lam_test create_spec_test(string name);
     "error_bursts": begin error_bursts_test t = new(); return t; end
     "flush_range_edges": begin flush_range_edges_test t = new(); return t; end
     "flush_waits_posted_elsewhere": begin flush_waits_posted_elsewhere_test t = new(); return t; end
+    "flush_rewrite_between_walks": begin flush_rewrite_between_walks_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
