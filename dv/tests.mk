@@ -63,6 +63,7 @@ DV_TESTS := \
   flush_range_edges \
   flush_waits_posted_elsewhere \
   flush_rewrite_between_walks \
+  payload_layouts \
   two_flushes_one_line_early \
   poison_rewrite_retry_early \
   fill_error_write_waiters_early \

@@ -1715,6 +1715,98 @@ class flush_rewrite_between_walks_test extends lam_spec_test;
   endtask
 endclass
 
+// The packed payloads and codes of the package against the tables of the
+// specification: widths, each field's bits, and the enumeration codes.
+class payload_layouts_test extends lam_spec_test;
+  function void expect_bits(string name, int width, int expected);
+    check(width == expected, $sformatf("%s is %0d bits, %0d expected", name, width, expected));
+  endfunction
+
+  // the field set to ones alone must cover exactly bits [high:low]
+  function void expect_field(string name, logic [1023:0] packed_value, int high, int low);
+    logic [1023:0] expected = '0;
+    for (int i = low; i <= high; i++) expected[i] = 1'b1;
+    check(packed_value === expected, $sformatf("%s is not at [%0d:%0d]", name, high, low));
+  endfunction
+
+  virtual task run();
+    lam_host_req_t req;
+    lam_host_rsp_t rsp;
+    lam_trace_t rec;
+    lam_axi_ax_t ax;
+    lam_axi_w_t w;
+    lam_axi_b_t b;
+    lam_axi_r_t r;
+    start();
+
+    expect_bits("lam_host_req_t", $bits(lam_host_req_t), 645);
+    expect_bits("lam_host_rsp_t", $bits(lam_host_rsp_t), 530);
+    expect_bits("lam_trace_t", $bits(lam_trace_t), 83);
+    expect_bits("lam_axi_ax_t", $bits(lam_axi_ax_t), 60);
+    expect_bits("lam_axi_w_t", $bits(lam_axi_w_t), 578);
+    expect_bits("lam_axi_b_t", $bits(lam_axi_b_t), 8);
+    expect_bits("lam_axi_r_t", $bits(lam_axi_r_t), 522);
+    expect_bits("lam_slice_evt_t", NUM_EVENTS, 17);
+
+    req = '0; req.op = lam_op_e'('1); expect_field("req.op", 1024'(req), 644, 641);
+    req = '0; req.etype = lam_etype_e'('1); expect_field("req.etype", 1024'(req), 640, 637);
+    req = '0; req.addr = '1; expect_field("req.addr", 1024'(req), 636, 585);
+    req = '0; req.tag = '1; expect_field("req.tag", 1024'(req), 584, 577);
+    req = '0; req.poison = 1'b1; expect_field("req.poison", 1024'(req), 576, 576);
+    req = '0; req.mask = '1; expect_field("req.mask", 1024'(req), 575, 512);
+    req = '0; req.data = '1; expect_field("req.data", 1024'(req), 511, 0);
+
+    rsp = '0; rsp.tag = '1; expect_field("rsp.tag", 1024'(rsp), 529, 522);
+    rsp = '0; rsp.status = lam_status_e'('1); expect_field("rsp.status", 1024'(rsp), 521, 519);
+    rsp = '0; rsp.poison = 1'b1; expect_field("rsp.poison", 1024'(rsp), 518, 518);
+    rsp = '0; rsp.match = 1'b1; expect_field("rsp.match", 1024'(rsp), 517, 517);
+    rsp = '0; rsp.flags = '1; expect_field("rsp.flags", 1024'(rsp), 516, 512);
+    rsp = '0; rsp.data = '1; expect_field("rsp.data", 1024'(rsp), 511, 0);
+
+    rec = '0; rec.kind = lam_trace_kind_e'('1); expect_field("trace.kind", 1024'(rec), 82, 80);
+    rec = '0; rec.host = '1; expect_field("trace.host", 1024'(rec), 79, 77);
+    rec = '0; rec.tag = '1; expect_field("trace.tag", 1024'(rec), 76, 69);
+    rec = '0; rec.op = lam_op_e'('1); expect_field("trace.op", 1024'(rec), 68, 65);
+    rec = '0; rec.etype = lam_etype_e'('1); expect_field("trace.etype", 1024'(rec), 64, 61);
+    rec = '0; rec.line = '1; expect_field("trace.line", 1024'(rec), 60, 26);
+    rec = '0; rec.seq = '1; expect_field("trace.seq", 1024'(rec), 25, 10);
+    rec = '0; rec.status = lam_status_e'('1); expect_field("trace.status", 1024'(rec), 9, 7);
+    rec = '0; rec.miss = 1'b1; expect_field("trace.miss", 1024'(rec), 6, 6);
+    rec = '0; rec.poison = 1'b1; expect_field("trace.poison", 1024'(rec), 5, 5);
+    rec = '0; rec.flags = '1; expect_field("trace.flags", 1024'(rec), 4, 0);
+
+    ax = '0; ax.id = '1; expect_field("ax.id", 1024'(ax), 59, 54);
+    ax = '0; ax.addr = '1; expect_field("ax.addr", 1024'(ax), 53, 13);
+    ax = '0; ax.len = '1; expect_field("ax.len", 1024'(ax), 12, 5);
+    ax = '0; ax.size = '1; expect_field("ax.size", 1024'(ax), 4, 2);
+    ax = '0; ax.burst = '1; expect_field("ax.burst", 1024'(ax), 1, 0);
+    w = '0; w.data = '1; expect_field("w.data", 1024'(w), 577, 66);
+    w = '0; w.strb = '1; expect_field("w.strb", 1024'(w), 65, 2);
+    w = '0; w.last = 1'b1; expect_field("w.last", 1024'(w), 1, 1);
+    w = '0; w.user = 1'b1; expect_field("w.user", 1024'(w), 0, 0);
+    b = '0; b.id = '1; expect_field("b.id", 1024'(b), 7, 2);
+    b = '0; b.resp = '1; expect_field("b.resp", 1024'(b), 1, 0);
+    r = '0; r.id = '1; expect_field("r.id", 1024'(r), 521, 516);
+    r = '0; r.data = '1; expect_field("r.data", 1024'(r), 515, 4);
+    r = '0; r.resp = '1; expect_field("r.resp", 1024'(r), 3, 2);
+    r = '0; r.last = 1'b1; expect_field("r.last", 1024'(r), 1, 1);
+    r = '0; r.user = 1'b1; expect_field("r.user", 1024'(r), 0, 0);
+
+    check(OP_READ == 0 && OP_WRITE == 1 && OP_FETCH_ADD == 2 && OP_FETCH_FADD == 3 && OP_SWAP == 4
+          && OP_FETCH_MIN == 5 && OP_FETCH_MAX == 6 && OP_CAS == 7 && OP_ADD_P == 8 && OP_MIN_P == 9
+          && OP_MAX_P == 10 && OP_FADD_P == 11 && OP_FLUSH == 12, "opcode values differ from the opcode table");
+    check(ET_S8 == 0 && ET_S16 == 1 && ET_S32 == 2 && ET_S64 == 3 && ET_U8 == 4 && ET_U16 == 5 && ET_U32 == 6
+          && ET_U64 == 7 && ET_F16 == 8 && ET_BF16 == 9 && ET_F32 == 10 && ET_F64 == 11 && ET_B128 == 12,
+          "element type values differ from the type table");
+    check(ST_OK == 0 && ST_DECODE_ERR == 1 && ST_ACCESS_ERR == 2 && ST_REQUEST_ERR == 3 && ST_MEM_ERR == 4,
+          "status values differ from the status table");
+    check(TR_OP == 0 && TR_FOLD == 1 && TR_WRITEBACK == 2 && TR_FLUSH == 3 && TR_POISON_WB == 4,
+          "trace kind values differ from the record kinds");
+    check(ERR_DECODE == 0 && ERR_ACCESS == 1 && ERR_REQUEST == 2 && ERR_MEM_READ == 3 && ERR_MEM_WRITE == 4
+          && ERR_WRITEBACK == 5 && ERR_ECC_CORR == 6 && ERR_ECC_UNCORR == 7, "error class values differ from the classes");
+  endtask
+endclass
+
 function automatic lam_test create_spec_test(string name);
   case (name)
     "fold_triggers": begin fold_triggers_test t = new(); return t; end
@@ -1742,6 +1834,7 @@ function automatic lam_test create_spec_test(string name);
     "flush_range_edges": begin flush_range_edges_test t = new(); return t; end
     "flush_waits_posted_elsewhere": begin flush_waits_posted_elsewhere_test t = new(); return t; end
     "flush_rewrite_between_walks": begin flush_rewrite_between_walks_test t = new(); return t; end
+    "payload_layouts": begin payload_layouts_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
