@@ -64,6 +64,7 @@ DV_TESTS := \
   flush_waits_posted_elsewhere \
   flush_rewrite_between_walks \
   payload_layouts \
+  set_hold_counter \
   two_flushes_one_line_early \
   poison_rewrite_retry_early \
   fill_error_write_waiters_early \

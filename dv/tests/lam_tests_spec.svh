@@ -1807,6 +1807,39 @@ class payload_layouts_test extends lam_spec_test;
   endtask
 endclass
 
+// A miss that finds every way of its set Filling waits. If it waits 64 cycles
+// it raises one set hold, counted in set_hold, and if the fills end sooner
+// it raises none.
+class set_hold_counter_test extends lam_spec_test;
+  virtual task run();
+    int unsigned hold_cycles[] = '{400, 30, 600};
+    begin_spec();
+    foreach (hold_cycles[v]) begin
+      int unsigned slice = v % 2;
+      int unsigned set;
+      line_t lines[$];
+      lam_probe miss;
+      logic [APB_DATA_W-1:0] earlier;
+      logic [APB_DATA_W-1:0] value;
+
+      take_set(slice, set);
+      for (int i = 0; i < CACHE_WAYS + 1; i++) lines.push_back(fresh_line(slice, set));
+      read_now(counter_addr(slice, 10), earlier);
+      set_latency(hold_cycles[v]);
+      for (int i = 0; i < CACHE_WAYS; i++) void'(issue(i, fetch_add_req(lines[i], 0, 1)));
+      for (int i = 0; i < CACHE_WAYS; i++) wait_count(lines[i], "ar", 1);
+      set_latency(30);
+      miss = issue(0, fetch_add_req(lines[CACHE_WAYS], 0, 1));
+      wait_quiet();
+      expect_rsp(miss, ST_OK, 0, "miss to a set of Filling ways");
+      read_counter(slice, 10, value);
+      check(value - earlier == (hold_cycles[v] > 100),
+            $sformatf("slice %0d: fills held %0d cycles, set_hold rose by %0d, %0d expected", slice, hold_cycles[v],
+                      value - earlier, hold_cycles[v] > 100));
+    end
+  endtask
+endclass
+
 function automatic lam_test create_spec_test(string name);
   case (name)
     "fold_triggers": begin fold_triggers_test t = new(); return t; end
@@ -1835,6 +1868,7 @@ function automatic lam_test create_spec_test(string name);
     "flush_waits_posted_elsewhere": begin flush_waits_posted_elsewhere_test t = new(); return t; end
     "flush_rewrite_between_walks": begin flush_rewrite_between_walks_test t = new(); return t; end
     "payload_layouts": begin payload_layouts_test t = new(); return t; end
+    "set_hold_counter": begin set_hold_counter_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
