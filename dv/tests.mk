@@ -49,7 +49,38 @@ DV_TESTS := \
   fp_results_directed \
   fill_error_many_waiters \
   cas_during_fold \
-  reduction_to_victim
+  reduction_to_victim \
+  fold_triggers \
+  request_poison_bits \
+  dirty_without_change \
+  flush_decode_error \
+  two_flushes_one_line \
+  register_races \
+  apb_during_clear \
+  fp_minmax_stored_operand \
+  flush_writeback_redirty \
+  flush_after_failed_eviction \
+  eviction_counter \
+  fflags_race \
+  flush_walk_order \
+  extent_write_waits \
+  flush_behind_flush \
+  err_log_reset \
+  memory_error_log \
+  apb_access_rules \
+  trace_fields \
+  fill_error_write_waiters \
+  poison_rewrite_retry \
+  error_bursts \
+  flush_range_edges \
+  flush_waits_posted_elsewhere \
+  flush_rewrite_between_walks \
+  payload_layouts \
+  set_hold_counter \
+  two_flushes_one_line_early \
+  poison_rewrite_retry_early \
+  fill_error_write_waiters_early \
+  flush_writeback_redirty_early
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,
