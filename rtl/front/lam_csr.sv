@@ -233,8 +233,11 @@ module lam_csr
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (capture) begin
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        log_host_q[cls] <= '0;
+        log_addr_q[cls] <= '0;
+      end else if (capture) begin
         log_host_q[cls] <= record.host;
         log_addr_q[cls] <= record.addr;
       end
