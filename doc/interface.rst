@@ -165,7 +165,8 @@ the ports show.
    * - Lock grant
      - The owner passes the lock to the next waiter when its own slot issues.
        A WRITE miss passes it at its write response, and a READ miss
-       answered with an error at the poison rewrite's write response. The
+       answered with an error at the poison rewrite's last write response
+       (the reissue's, if the first attempt fails). The
        entry is freed when the lock is passed with no waiter. Lock-grant
        order is intake order
    * - Locked line
@@ -537,7 +538,9 @@ memory:
 - A FLUSH returns the OR of the sticky flags of the lines its walk wrote back
   and clears them.
 - When a line is evicted with sticky flags still set, they are ORed into its
-  slice's FFLAGS register. This includes a Clean line that is dropped.
+  slice's FFLAGS register. Only a Dirty or Accumulating victim can have
+  them, because the walk writeback that makes a line Clean takes its flags,
+  and every op that sets flags makes the line Dirty.
 
 Poison and errors
 -----------------
@@ -664,11 +667,12 @@ Ordering
      - The later request takes effect after the write response, and a read
        of the line sees the written bytes
    * - READ miss answered with an error, then a later request
-     - The later request takes effect after the poison rewrite's write
-       response
+     - The later request takes effect after the poison rewrite's last
+       write response, which is the reissue's if the first attempt fails
    * - Requests with an intake error
      - Not ordered against any other request. Their responses may come
-       before or after any response of the same host
+       before or after any response of the same host. A FLUSH with a
+       decode error is one of them (see Flush)
    * - Different lines (any hosts)
      - Free. Responses of one host to different lines may come in any order
    * - Posted ops of a host, then a FLUSH of that host
@@ -735,7 +739,7 @@ and may use at most 96 in a slice. The other 192 of each slice form a shared
 pool. An entry is taken when the slice arbiter grants the request and is freed
 when its response leaves the slice for the host port, and a FLUSH holds one in
 each slice. A READ miss answered with a read error keeps its entry until the
-later of its response and its poison rewrite's write response, and the entry
+later of its response and its poison rewrite's last write response, and the entry
 counts against the host's reserve, cap and the shared pool until then. The
 port holds up to three more requests of the host ahead of the grant (an
 ingress register and a queue of two per slice) and up to three responses
@@ -888,12 +892,20 @@ requests of other hosts are not waited for (see Ordering).
 The walk reads the cache tags, not the range, so its time does not depend on
 the length. It visits the sets in order from set 0, and in each set it offers
 the writebacks of the in-range ways that are Dirty, Accumulating or Folding,
-lowest way first. A set with nothing to write back takes one cycle, so a walk
-that writes nothing takes 33 cycles (9 with 64 lines). An in-range Evicting
-way holds the walk on its set until its eviction slot has issued. One walk
-runs at a time in a slice, and the FLUSHes of other hosts wait for the walker
-in round-robin order. Walk writebacks and FLUSH completions get at least one
-of every eight issue cycles that no read return takes.
+lowest way first. A set with nothing to write back takes one cycle. A FLUSH
+accepted in cycle 0 while the block is idle, with nothing to write in either
+slice, has its ``TR_FLUSH`` records in cycle 49 and its response valid in
+cycle 51 (cycles 25 and 27 with 64 lines). An in-range Evicting way holds
+the walk on its set until its eviction slot has issued. One walk runs at a
+time in a slice, and the FLUSHes of other hosts wait for the walker in
+round-robin order.
+
+Request traffic cannot starve a FLUSH. A walk writeback or completion slot
+that can issue waits at most seven cycles, not counting cycles taken by
+read-return slots. A writeback can issue once a write slot is free and no FP
+slot on its line is in flight. The ports do not show when such a slot is
+offered, so this bound is a property of the design and not a timing that a
+testbench can check.
 
 The response has ``ST_MEM_ERR`` if a write that the FLUSH waits for is
 answered with SLVERR or DECERR while it waits, on either attempt, else
@@ -922,20 +934,26 @@ written again in between. The later walk ends after the earlier one, so that
 FLUSH also waits for the earlier walk's writeback if it is still in flight.
 
 Each slice's half emits a ``TR_FLUSH`` record, and the response is the join
-of the two. Its status is the first of ``ST_DECODE_ERR``, ``ST_REQUEST_ERR``,
-``ST_ACCESS_ERR``, ``ST_MEM_ERR`` and ``ST_OK`` that either half has, and its
-flags and poison are the OR of both halves. A half can only have ``ST_OK``,
-``ST_MEM_ERR`` or ``ST_DECODE_ERR``, and its poison is always 0, so a FLUSH
-response has poison 0.
+of the two. A half has ``ST_OK``, ``ST_MEM_ERR`` or ``ST_DECODE_ERR``, and
+poison 0. The response status is ``ST_DECODE_ERR`` if the halves have it
+(both do), else ``ST_MEM_ERR`` if either half has it, else ``ST_OK``. The
+response flags are the OR of both halves, and its poison is 0.
 
 Each half counts as a request of its slice. It is counted in ``request`` and
-takes a ``seq``. A FLUSH with PA[51:41] not zero has the decode error in both
-halves, so it is counted in ``decode_err`` of both slices and reported to
-ERR_LOG by both. A half's ``TR_FLUSH`` record carries the FLUSH's host, tag,
+takes a ``seq``. A half's ``TR_FLUSH`` record carries the FLUSH's host, tag,
 op and etype, line PA[40:6] of addr, the half's ``seq``, status and flags,
 and miss and poison 0. It appears after the ``TR_WRITEBACK`` records of the
 half's walk and after their write responses, and before the joined response
 is valid.
+
+A FLUSH with PA[51:41] not zero has the decode error in both halves, so it
+is counted in ``decode_err`` of both slices and reported to ERR_LOG by both.
+Its halves are handled like requests with an intake error. They have no walk
+and wait for no posted op or writeback of the slice, nor for the walker.
+Such a FLUSH accepted in cycle 0 while the block is idle has its
+``TR_FLUSH`` records in cycle 14 and its response valid in cycle 16. At
+the port it still waits, like any FLUSH, until the host's earlier FLUSH has
+its response valid.
 
 AXI4 manager
 ------------
@@ -1104,8 +1122,9 @@ c    Class               Reported for
 Each ERR_LOG record keeps the first error of its class since it was last
 cleared. A slice reports at most one error of each class per cycle. If both
 slices report one in the same cycle, slice 0's is kept. A record does not
-change while VALID reads 1, so its words can be read in any order. After a
-clear, HOST and ADDR keep the old record until the next error of the class.
+change while VALID reads 1, so its words can be read in any order. After
+VALID is cleared by a register write, HOST and ADDR keep the old record until
+the next error of the class.
 
 ===========  ======  ==============  =====================================
 Offset       Access  Word            Contents
@@ -1121,35 +1140,11 @@ For request errors the address is the request's full PA. For memory and ECC
 errors it is the line address << 6. The host is the requester's for classes 0
 to 4, and not specified for classes 5 to 7.
 
-An error of a request is in IRQ_STATUS, its ERR_LOG record and ``irq`` no
-later than the cycle in which the request's response is valid at its port. A
-failed writeback attempt, which has no response, is there from the fourth
-cycle after its B. An eviction's sticky flags are in FFLAGS from the cycle
-after its ``TR_WRITEBACK`` record. When a register write meets an update
-from the block in the same cycle, the outcome is:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - In one cycle
-     - Outcome
-   * - IRQ_STATUS bit c written 1, and a new error of class c
-     - The bit stays set
-   * - FFLAGS s bit written 1, and an eviction's flag with that bit
-     - The bit stays set
-   * - ERR_LOG c VALID written 1, and a new error of class c
-     - The new error is recorded and VALID stays 1
-   * - A counter written, and its event
-     - The written value. The event is not counted
-
 Each slice has 17 counters, one per field of ``lam_slice_evt_t`` in
 declaration order, at 4-byte steps from 0x200 + 0x80s. Offsets 0x244 to
 0x27F and 0x2C4 to 0x2FF are unmapped. A counter is 32 bits, wraps, and is
-set by a write. An event reaches its counter at most three cycles after it
-happens, so a read during traffic may miss the latest events. A read whose
-setup cycle is four or more cycles after the block became idle (see Terms)
-is exact.
+set by a write. A read whose setup cycle is four or more cycles after the
+block became idle (see Terms) sees every event.
 
 ===  ===================  ==============================================
 i    Counter              Counts
@@ -1167,7 +1162,9 @@ i    Counter              Counts
                           an Invalid way is not counted
 7    ``writeback``        ``TR_WRITEBACK`` and ``TR_POISON_WB`` records.
                           Reissues are not counted
-8    ``fold``             ``TR_FOLD`` records and fold-and-writeback slots
+8    ``fold``             ``TR_FOLD`` records and fold-and-writeback slots,
+                          also those that find a double-bit ECC error and
+                          make no fold
 9    ``lock_full``        Cycles in which intake waits for a lock way
 10   ``set_hold``         Cache set holds raised (see Cache replacement)
 11   ``ecc_corr``         Slots that found single-bit ECC errors only
@@ -1178,6 +1175,74 @@ i    Counter              Counts
                           attempts and reissues
 16   ``contained``        Entries into containment (0 or 1)
 ===  ===================  ==============================================
+
+Events and errors reach the registers a fixed number of cycles after the
+slice sees them. The table gives, for each, the port event it is tied to
+and the first cycle in which a read returns the update. These delays are
+exact. An error updates its counter, IRQ_STATUS, its ERR_LOG record and
+``irq`` in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Update
+     - Tied to
+     - First read that sees it
+   * - ``hit``, ``miss``, ``writeback``, ``fold``
+     - The record counted (``TR_WRITEBACK`` for a fold-and-writeback slot)
+     - Second cycle after the record
+   * - FFLAGS s, flags of an eviction
+     - Its ``TR_WRITEBACK`` record
+     - The cycle after the record
+   * - ``ecc_corr``, ``ecc_uncorr``, classes 6 and 7
+     - The record of the slot that found the error
+     - Second cycle before the record
+   * - ``mem_read_err``, class 3
+     - The R transfer
+     - Fourth cycle after the R transfer
+   * - ``mem_write_err``, ``writeback_err``, classes 4 and 5, and
+       ``contained``
+     - The B transfer (of the failed reissue for ``contained``)
+     - Fourth cycle after the B transfer
+   * - ``request``
+     - Intake
+     - Third cycle after intake
+   * - ``decode_err``, ``access_err``, ``request_err``, classes 0 to 2
+     - Intake
+     - Fourth cycle after intake, one cycle later for each cycle from intake
+       on in which intake waits for a lock way
+   * - ``lock_full``
+     - A cycle in which intake waits
+     - Third cycle after it
+   * - ``eviction``, ``set_hold``
+     - The choice of a victim, the raise of a hold
+     - Third cycle after it
+
+Intake, the choice of a victim and a set hold are not shown at the ports.
+A request accepted in cycle 0 while the block is idle is taken in in cycle 2,
+so it is counted in ``request`` from cycle 5 and an intake error is in the
+registers from cycle 6. Under traffic, intake can come later. An intake
+error then still reaches the registers before its own trace record, and a
+victim is counted before the record of the miss that chose it.
+
+A register write whose setup cycle is the cycle before the first read that
+sees an update meets that update. The outcome is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - In one cycle
+     - Outcome
+   * - IRQ_STATUS bit c written 1, and a new error of class c
+     - The bit stays set
+   * - FFLAGS s bit written 1, and an eviction's flag with that bit
+     - The bit stays set
+   * - ERR_LOG c VALID written 1, and a new error of class c
+     - The new error is recorded and VALID stays 1
+   * - A counter written, and its event
+     - The written value. The event is not counted
 
 The extent window reads and writes one 32-bit word per extent. Bits [31:9]
 read 0 and are ignored on write. After reset all extents read 0 (no host,
