@@ -71,6 +71,8 @@ module lam_alu_fadd
   logic subtract;
   logic [EXT_W-1:0] big_extended;
   logic [EXT_W-1:0] aligned;
+  logic [EXT_W-1:0] addend;
+  logic [SUM_W-1:0] raw_sum;
   logic [SUM_W-1:0] sum;
   logic signed [EXP_W-1:0] target_emin;
   logic [EXP_W-1:0] headroom;
@@ -121,6 +123,28 @@ module lam_alu_fadd
     shifted = extended >> amount;
     sticky = |(extended & ~({EXT_W{1'b1}} << amount));
     return {shifted[EXT_W-1:1], shifted[0] || sticky};
+  endfunction
+
+  // Sklansky carry network, with the carry in as an extra generate below bit 0.
+  function automatic logic [SUM_W-1:0] prefix_add(input logic [SUM_W-1:0] x,
+                                                  input logic [SUM_W-1:0] y, input logic carry_in);
+    logic [SUM_W:0] half_sum;
+    logic [SUM_W:0] group_generate;
+    logic [SUM_W:0] group_propagate;
+    half_sum = {x ^ y, 1'b0};
+    group_generate = {x & y, carry_in};
+    group_propagate = half_sum;
+    for (int unsigned level = 0; (1 << level) <= SUM_W; level++) begin
+      for (int unsigned bit_index = 0; bit_index <= SUM_W; bit_index++) begin
+        if (bit_index[level]) begin
+          group_generate[bit_index] = group_generate[bit_index] ||
+              (group_propagate[bit_index] && group_generate[((bit_index>>level)<<level)-1]);
+          group_propagate[bit_index] = group_propagate[bit_index] &&
+              group_propagate[((bit_index>>level)<<level)-1];
+        end
+      end
+    end
+    return half_sum[SUM_W:1] ^ group_generate[SUM_W-1:0];
   endfunction
 
   // Caps an exponent distance at the full width of the extended significand.
@@ -176,23 +200,18 @@ module lam_alu_fadd
 
   // D4: ALIGN AND ADD
   // Between equal exponents nothing is shifted, so the significand compare
-  // runs beside the shifter and only reverses the subtraction, which keeps the
-  // difference from going negative.
+  // runs beside the shifter. A reversed difference is taken as the complement
+  // of big + ~small, which keeps it from going negative with a single adder.
   assign reverse = exponent_equal_d4 && (small_significand_d4 > big_significand_d4);
   assign subtract = a_sign_d4 ^ b_sign_d4;
 
   assign big_extended = {big_significand_d4, 3'b000};
   assign aligned = align(small_significand_d4, shift_d4);
+  assign addend = subtract ? ~aligned : aligned;
 
-  always_comb begin
-    if (!subtract) begin
-      sum = {1'b0, big_extended} + {1'b0, aligned};
-    end else if (reverse) begin
-      sum = {1'b0, aligned} - {1'b0, big_extended};
-    end else begin
-      sum = {1'b0, big_extended} - {1'b0, aligned};
-    end
-  end
+  // One carry network serves the sum and both differences
+  assign raw_sum = prefix_add({1'b0, big_extended}, {subtract, addend}, subtract && !reverse);
+  assign sum = raw_sum ^ {SUM_W{subtract && reverse}};
 
   // An exact zero sum is +0 unless both operands are -0.
   assign sign = (exponent_swap_d4 || reverse) ? b_sign_d4 : a_sign_d4;
