@@ -125,17 +125,19 @@ module lam_alu_fadd
     return {shifted[EXT_W-1:1], shifted[0] || sticky};
   endfunction
 
-  // Sklansky carry network, with the carry in as an extra generate below bit 0.
+  // Sklansky carry network. The carry in joins each group at the end, so that
+  // a late carry in passes one gate instead of the whole network.
   function automatic logic [SUM_W-1:0] prefix_add(input logic [SUM_W-1:0] x,
                                                   input logic [SUM_W-1:0] y, input logic carry_in);
-    logic [SUM_W:0] half_sum;
-    logic [SUM_W:0] group_generate;
-    logic [SUM_W:0] group_propagate;
-    half_sum = {x ^ y, 1'b0};
-    group_generate = {x & y, carry_in};
+    logic [SUM_W-1:0] half_sum;
+    logic [SUM_W-1:0] group_generate;
+    logic [SUM_W-1:0] group_propagate;
+    logic [SUM_W-1:0] carry;
+    half_sum = x ^ y;
+    group_generate = x & y;
     group_propagate = half_sum;
-    for (int unsigned level = 0; (1 << level) <= SUM_W; level++) begin
-      for (int unsigned bit_index = 0; bit_index <= SUM_W; bit_index++) begin
+    for (int unsigned level = 0; (1 << level) < SUM_W; level++) begin
+      for (int unsigned bit_index = 0; bit_index < SUM_W; bit_index++) begin
         if (bit_index[level]) begin
           group_generate[bit_index] = group_generate[bit_index] ||
               (group_propagate[bit_index] && group_generate[((bit_index>>level)<<level)-1]);
@@ -144,7 +146,9 @@ module lam_alu_fadd
         end
       end
     end
-    return half_sum[SUM_W:1] ^ group_generate[SUM_W-1:0];
+    carry = {group_generate[SUM_W-2:0], 1'b0} |
+        ({group_propagate[SUM_W-2:0], 1'b1} & {SUM_W{carry_in}});
+    return half_sum ^ carry;
   endfunction
 
   // Caps an exponent distance at the full width of the extended significand.
