@@ -706,8 +706,8 @@ class flush_write_data_by_slot_test extends lam_model_test;
   virtual task run();
     begin_test();
     set_latency(45);
-    for (int delta = 4; delta <= 48; delta += 4) begin
-      int unsigned slice = (delta / 4) % 2;
+    for (int delta = 4; delta <= 60; delta += 2) begin
+      int unsigned slice = (delta / 2) % 2;
       line_t held = fresh_line(slice);
       line_t failing = fresh_line(slice);
       lam_probe first;
