@@ -19,10 +19,19 @@ COV_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/build/*.f dv/tb.f dv/t
 COV_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user \
   --timescale 1ns/1ps -Wno-lint -Wno-style --top-module tb -o vtb
 
-# The generated C++ is about 80 MB a build. The code that runs every cycle is
-# compiled at -O1, because at -O0 a test runs about thirty times slower, and
-# the set-up code, two fifths of the total, stays at -O0.
-COV_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# The generated C++ is about 80 MB a build, and its compile is most of the
+# time of make coverage. Verilator's 400 or so files are joined into about
+# thirty, because each file took a second to load the 130 MB precompiled
+# header and two more to instantiate the same templates. Long functions are
+# split, since the compiler's alias analysis grows faster than their length.
+COV_SPLIT := --output-split 100000 --output-split-cfuncs 3000 --output-groups 8
+
+# The code that runs every cycle is compiled at -O1, because at -O0 a test
+# runs about thirty times slower, and the set-up code, two fifths of the
+# total, stays at -O0. The value numbering, dead store and points-to passes
+# are left out of -O1, which cuts its compile time by a fifth and made no
+# difference we could measure to the run time of the tests we timed.
+COV_CXX_OPT := OPT_FAST="-O1 -fno-tree-fre -fno-tree-dse -fno-tree-pta" OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # The default build runs the whole list and the option builds their subset.
 COV_TESTS = $(if $(filter default,$(1)),$(DV_TESTS),$(DV_OPTION_TESTS))
@@ -56,7 +65,7 @@ $(COV_OUT)/$(1)/obj/vtb: $(COV_SOURCES)
 	@echo "coverage: building $(1)"
 	@$(COV_CC) -O2 -std=c99 -c $$$$($(COV_VERILATOR) --getenv VERILATOR_ROOT | sed 's|.*|-I&/include -I&/include/vltstd|') \
 	  dv/model/lam_model.c -o $(COV_OUT)/$(1)/lam_model.o > $(COV_OUT)/$(1)/build.log 2>&1 \
-	  && $(COV_VERILATOR) $(COV_FLAGS) $(COV_CONFIG) -F rtl/build/$(1).f -F dv/tb.f -F $(COV_POINTS) \
+	  && $(COV_VERILATOR) $(COV_FLAGS) $(COV_SPLIT) $(COV_CONFIG) -F rtl/build/$(1).f -F dv/tb.f -F $(COV_POINTS) \
 	     $(abspath $(COV_OUT)/$(1)/lam_model.o) --Mdir $(COV_OUT)/$(1)/obj >> $(COV_OUT)/$(1)/build.log 2>&1 \
 	  && $$(MAKE) --no-print-directory -C $(COV_OUT)/$(1)/obj -f Vtb.mk $(COV_CXX_OPT) >> $(COV_OUT)/$(1)/build.log 2>&1 \
 	  || { tail -n 20 $(COV_OUT)/$(1)/build.log >&2; echo "coverage: build $(1) failed, see $(COV_OUT)/$(1)/build.log" >&2; exit 1; }
