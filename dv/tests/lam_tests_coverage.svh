@@ -33,6 +33,7 @@ endclass
 class line_states_test extends lam_coverage_test;
   virtual task run();
     start();
+    if (!env.sb.combine) $display("LAM_COMBINE is off: the FADD_P.F32 leaves its line dirty, so no line is accumulating");
     for (int c = 0; c < 4; c++) begin
       for (int state = 0; state < 4; state++) begin
         line_t line = make_line((c + state) % 2, 4 * c + state, 6000);
@@ -69,6 +70,8 @@ class fp_result_classes_test extends lam_coverage_test;
     logic [63:0] f16[] = '{64'h0, 64'h8000, 64'h0001, 64'h3C00, 64'h7C00, 64'h7E00, 64'h7C01};
     int unsigned index = 6100;
     start();
+    if (!env.sb.combine) $display("LAM_COMBINE is off: posted F32, BF16 and F16 adds round in their format and no fold is made");
+    if (!env.sb.half) $display("LAM_HALF is off: the BF16 and F16 adds are refused, and their READs see memory");
 
     foreach (f64[v]) begin
       line_t line = make_line(v % 2, v, index++);
@@ -119,6 +122,8 @@ class fp_results_directed_test extends lam_coverage_test;
     logic [63:0] f32[] = '{64'h0, 64'h0000_0001, 64'h3F80_0000, 64'h7F80_0000, 64'h7FC0_0000};
     logic [63:0] bf16[] = '{64'h0, 64'h0001, 64'h3F80, 64'h7F80, 64'h7FC0};
     start();
+    if (!env.sb.combine) $display("LAM_COMBINE is off: posted F32 and BF16 adds round in their format and no fold is made");
+    if (!env.sb.half) $display("LAM_HALF is off: the BF16 adds are refused");
 
     // ADDS TO ZERO
     foreach (f64[v]) begin
@@ -169,6 +174,8 @@ class cas_during_fold_test extends lam_coverage_test;
   virtual task run();
     lam_etype_e formats[] = '{ET_F32, ET_BF16, ET_F16};
     start();
+    if (!env.sb.combine) $display("LAM_COMBINE is off: no line accumulates, so each CAS meets rounded sums");
+    if (!env.sb.half) $display("LAM_HALF is off: the BF16 and F16 adds of two rounds in three are refused");
     for (int round = 0; round < 24; round++) begin
       line_t line = make_line(round % 2, (round * 5) % 32, 6300 + round);
       for (int h = 0; h < 3; h++) send(h, posted_req(OP_FADD_P, formats[round % 3], line));
@@ -186,6 +193,7 @@ endclass
 class reduction_to_victim_test extends lam_coverage_test;
   virtual task run();
     start();
+    if (!env.sb.combine) $display("LAM_COMBINE is off: the FADD_P.F32 victims are dirty, not accumulating");
     for (int round = 0; round < 8; round++) begin
       int unsigned set = 12 + round;
       int unsigned slice = round % 2;

@@ -460,6 +460,7 @@ endclass
 class flush_racing_fold_test extends lam_model_test;
   virtual task run();
     begin_test();
+    if (!env.sb.combine) $display("LAM_COMBINE is off: no fold is made, so the FLUSH races only the FETCH_ADD");
     for (int offset = -2; offset <= 24; offset++) begin
       for (int settled = 0; settled < 2; settled++) begin
         line_t line = fresh_line((offset + 2) % 2);

@@ -132,6 +132,7 @@ endclass
 class issue_distance_fp_test extends lam_ops_test;
   virtual task run();
     start();
+    if (!env.sb.combine) $display("LAM_COMBINE is off: no fold is made, so only the FP add slots are spaced");
     for (int producer = 0; producer < 4; producer++) begin
       for (int consumer = 0; consumer < 5; consumer++) begin
         for (int distance = 1; distance <= 5; distance++) begin

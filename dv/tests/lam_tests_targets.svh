@@ -232,7 +232,8 @@ class target_mixed_issue_test extends lam_target_test;
     end
     measure(200, 500, 1'b1, rate);
     foreach (rate[s])
-      $display("TARGET mixed_issue_folds_slice%0d: %0.3f slots per cycle, no requirement", s, rate[s]);
+      $display("TARGET mixed_issue_folds_slice%0d: %0.3f slots per cycle, no requirement%s", s, rate[s],
+               env.sb.combine ? "" : " (LAM_COMBINE off, so no folds)");
     wait_quiet();
   endtask
 endclass
