@@ -243,7 +243,7 @@ module lam_alu_fadd
   always_ff @(posedge clk) begin
     if (valid_d4) begin
       sum_d5 <= sum;
-      limit_d5 <= (headroom > EXP_W'(EXT_W)) ? SHIFT_W'(EXT_W) : SHIFT_W'(headroom);
+      limit_d5 <= clamp(headroom);
       exponent_d5 <= big_exponent_d4;
       sign_d5 <= sign;
       zero_sign_d5 <= zero_sign;
