@@ -182,6 +182,7 @@ package lam_pkg;
   typedef struct packed {
     logic                   writeback;  // reissued once after an error
     logic                   locked;     // holds its line's lock, never takes a reserved slot
+    logic [NUM_HOSTS-1:0]   hosts;      // posted into the line since its last writeback
     logic [HOST_W-1:0]      host;       // for the error log
     logic [LINE_ADDR_W-1:0] line;
     logic [WR_CTX_W-1:0]    ctx;

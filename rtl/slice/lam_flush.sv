@@ -54,6 +54,7 @@ module lam_flush
     input lam_mwr_done_t                 mreq_lcache_wr_done,
     input logic                          mreq_flush_wr_fail_valid,
     input logic          [WR_SLOT_W-1:0] mreq_flush_wr_fail_slot,
+    input logic          [NUM_HOSTS-1:0] mreq_flush_wr_fail_hosts,
 
     // walk writeback records
     input logic       slice_csr_trace_valid,
@@ -431,6 +432,7 @@ module lam_flush
   // for has its write response.
   logic done_any;
   logic [HOST_W-1:0] done_host;
+  logic [NUM_HOSTS-1:0] failed_q;  // a writeback of the host's posted ops failed
 
   always_comb begin
     done_any  = 1'b0;
@@ -459,7 +461,7 @@ module lam_flush
       flush_issue.done   = 1'b1;
       flush_issue.host   = done_host;
       flush_issue.rbuf   = rbuf_q[done_host];
-      flush_issue.status = err_q[done_host] ? ST_MEM_ERR : ST_OK;
+      flush_issue.status = (err_q[done_host] || failed_q[done_host]) ? ST_MEM_ERR : ST_OK;
       flush_issue.flags  = flags_q[done_host];
     end
   end
@@ -467,6 +469,24 @@ module lam_flush
   assign flush_issue_valid = done_any || walk_offer;
   assign walk_take = issue_flush_take && !done_any;
   assign done_take = issue_flush_take && done_any;
+
+  // FAILED WRITEBACKS
+  // Every failed attempt marks the hosts that had posted into the line,
+  // wherever the line is. A completing FLUSH reports its host's mark and
+  // clears it, and a mark raised in that cycle is left for the next FLUSH.
+  logic [NUM_HOSTS-1:0] failed_set;
+  logic [NUM_HOSTS-1:0] failed_clear;
+
+  assign failed_set   = mreq_flush_wr_fail_valid ? mreq_flush_wr_fail_hosts : '0;
+  assign failed_clear = done_take ? (NUM_HOSTS'(1) << done_host) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_q <= '0;
+    end else begin
+      failed_q <= (failed_q & ~failed_clear) | failed_set;
+    end
+  end
 
   logic [SHARE_W-1:0] share_q;
 
@@ -544,8 +564,8 @@ module lam_flush
   // Each FLUSH waits for its own writebacks from their slots, and at the end
   // of its walk for every writeback then in flight. A failed attempt
   // answered while the FLUSH waits for its slot fails the FLUSH. An attempt
-  // answered before that is not counted, so the slot's done error is not
-  // used.
+  // answered before that counts only through the failed-writeback marks, so
+  // the slot's done error is not used.
   logic [NUM_HOSTS-1:0][WR_SLOTS-1:0] wait_next;
   logic [NUM_HOSTS-1:0] err_next;
 

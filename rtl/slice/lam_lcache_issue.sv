@@ -48,6 +48,13 @@ module lam_lcache_issue
     output logic                              issue_tag_update_valid,
     output lam_tag_update_t                   issue_tag_update,
 
+    // posting hosts of cache entries
+    output logic                             issue_tag_hosts_valid,
+    output lam_tag_hosts_t                   issue_tag_hosts,
+    input  logic           [  NUM_HOSTS-1:0] tag_issue_evict_hosts,
+    output logic           [CACHE_IDX_W-1:0] issue_tag_walk_entry,
+    input  logic           [  NUM_HOSTS-1:0] tag_issue_walk_hosts,
+
     // lock table
     output logic [ LOCK_IDX_W-1:0] issue_lock_line_lock,
     input  logic [LINE_ADDR_W-1:0] lock_issue_line,
@@ -226,7 +233,10 @@ module lam_lcache_issue
   assign issue_tag_entry = head.entry;
   assign issue_tag_evict_entry = evict.entry;
   assign issue_lock_line_lock = head.lock;
-  assign issue_rbuf_host_idx = head.rbuf;
+
+  // A read return never waits, so in its cycle the host lookup serves the
+  // fill instead of the ready head.
+  assign issue_rbuf_host_idx = ret_valid_q ? ret_ctx.rbuf : head.rbuf;
 
   assign evict_spaced = spaced(pipe_issue_fp_valid, pipe_issue_fp_entry, evict.entry);
   assign head_spaced = spaced(pipe_issue_fp_valid, pipe_issue_fp_entry, head.entry);
@@ -249,6 +259,7 @@ module lam_lcache_issue
   assign flush = flush_issue;
   assign flush_fold = (flush.info.state == CS_ACCUM);
   assign flush_spaced = spaced(pipe_issue_fp_valid, pipe_issue_fp_entry, flush.entry);
+  assign issue_tag_walk_entry = flush.entry;
   assign flush_ok = flush_issue_valid && (flush.done || (flush_spaced && mreq_lcache_wr_can_wb));
 
   // POISON REWRITE HOLD
@@ -380,7 +391,9 @@ module lam_lcache_issue
   lam_cstate_e op_state;
   logic op_poison;
   lam_wr_ctx_t wr_ctx;
+  logic [NUM_HOSTS-1:0] posting_host;
 
+  assign posting_host = NUM_HOSTS'(1) << rbuf_issue_host;
   assign ret_poisoned = ret_q.err || ret_q.poison;
   assign op_no_update = tag_issue_info.poison
       && ((head.kind.cls == CL_FETCH) || (head.kind.cls == CL_POSTED));
@@ -418,6 +431,8 @@ module lam_lcache_issue
         retag: 1'b0,
         line: '0
     };
+    issue_tag_hosts_valid = 1'b0;
+    issue_tag_hosts = '{entry: head.entry, clear: 1'b0, set: posting_host};
     issue_lock_final_valid = 1'b0;
     issue_lock_final_lock = head.lock;
     issue_lock_final_fill = 1'b0;
@@ -440,6 +455,7 @@ module lam_lcache_issue
     lcache_mreq_wr_alloc = '{
         writeback: 1'b1,
         locked: 1'b0,
+        hosts: '0,
         host: rbuf_issue_host,
         line: lock_issue_line,
         ctx: WR_CTX_W'(wr_ctx)
@@ -490,6 +506,12 @@ module lam_lcache_issue
         issue_tag_update.poison = ret_poisoned;
         issue_lock_final_valid = 1'b1;
         issue_lock_final_fill = 1'b1;
+        issue_tag_hosts_valid = 1'b1;
+        issue_tag_hosts = '{
+            entry: ret_ctx.entry,
+            clear: 1'b1,
+            set: (ret_ctx.req_kind.cls == CL_POSTED) ? posting_host : '0
+        };
       end
     end else if (sel_evict) begin
       // Writeback, folded first if the victim was accumulating
@@ -503,6 +525,7 @@ module lam_lcache_issue
       slot.poison = tag_issue_evict_poison;
       slot.line = evict.victim_line;
       lcache_mreq_wr_alloc_valid = 1'b1;
+      lcache_mreq_wr_alloc.hosts = tag_issue_evict_hosts;
       lcache_mreq_wr_alloc.host = '0;
       lcache_mreq_wr_alloc.line = evict.victim_line;
       wr_ctx.kind = WR_EVICTION;
@@ -519,6 +542,8 @@ module lam_lcache_issue
           line: evict.fill_line
       };
       issue_miss_fill_valid = 1'b1;
+      issue_tag_hosts_valid = 1'b1;
+      issue_tag_hosts = '{entry: evict.entry, clear: 1'b1, set: '0};
     end else if (sel_err) begin
       slot_valid  = 1'b1;
       slot.kind   = SLOT_ERROR;
@@ -567,6 +592,7 @@ module lam_lcache_issue
         slot.poison = tag_issue_info.poison;
         slot.no_update = op_no_update;
         issue_tag_update_valid = (head.kind.cls != CL_READ) && !op_no_update;
+        issue_tag_hosts_valid = (head.kind.cls == CL_POSTED);
         issue_lock_final_valid = 1'b1;
       end
     end else if (sel_flush) begin
@@ -587,6 +613,7 @@ module lam_lcache_issue
         slot.poison = flush.info.poison;
         slot.line = flush.line;
         lcache_mreq_wr_alloc_valid = 1'b1;
+        lcache_mreq_wr_alloc.hosts = tag_issue_walk_hosts;
         lcache_mreq_wr_alloc.host = flush.host;
         lcache_mreq_wr_alloc.line = flush.line;
         wr_ctx.kind = WR_FLUSH;
@@ -602,6 +629,8 @@ module lam_lcache_issue
             retag: 1'b0,
             line: '0
         };
+        issue_tag_hosts_valid = 1'b1;
+        issue_tag_hosts = '{entry: flush.entry, clear: 1'b1, set: '0};
       end
     end
     if (rotate && !wait_take_q) begin

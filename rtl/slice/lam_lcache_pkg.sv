@@ -97,6 +97,13 @@ package lam_lcache_pkg;
     logic                   fold_done;  // a fold has written the line
   } lam_tag_flags_t;
 
+  // Posting hosts changed at D0
+  typedef struct packed {
+    logic [CACHE_IDX_W-1:0] entry;
+    logic                   clear;  // line filled or written back
+    logic [NUM_HOSTS-1:0]   set;    // ORed in after the clear
+  } lam_tag_hosts_t;
+
   // MEMORY CONTEXTS
   typedef enum logic {
     RD_READ = 1'b0,

@@ -37,6 +37,13 @@ module lam_lcache_tag
     input  logic                              issue_tag_update_valid,
     input  lam_tag_update_t                   issue_tag_update,
 
+    // posting hosts at D0
+    input  logic                             issue_tag_hosts_valid,
+    input  lam_tag_hosts_t                   issue_tag_hosts,
+    output logic           [  NUM_HOSTS-1:0] tag_issue_evict_hosts,
+    input  logic           [CACHE_IDX_W-1:0] issue_tag_walk_entry,
+    output logic           [  NUM_HOSTS-1:0] tag_issue_walk_hosts,
+
     // sticky flags at D7
     input  logic           pipe_tag_flags_valid,
     input  lam_tag_flags_t pipe_tag_flags,
@@ -76,13 +83,14 @@ module lam_lcache_tag
   end
 
   // ENTRIES
-  lam_cstate_e  [LINES-1:0]               state_q;
-  logic         [LINES-1:0][TAG_BITS-1:0] tag_q;
-  lam_acc_fmt_e [LINES-1:0]               fmt_q;
-  logic         [LINES-1:0]               poison_q;
-  lam_fflags_t  [LINES-1:0]               flags_q;
-  logic         [LINES-1:0]               pinned_q;
-  logic         [ SETS-1:0][  PLRU_W-1:0] plru_q;
+  lam_cstate_e  [LINES-1:0]                state_q;
+  logic         [LINES-1:0][ TAG_BITS-1:0] tag_q;
+  lam_acc_fmt_e [LINES-1:0]                fmt_q;
+  logic         [LINES-1:0]                poison_q;
+  lam_fflags_t  [LINES-1:0]                flags_q;
+  logic         [LINES-1:0][NUM_HOSTS-1:0] hosts_q;  // posted into since the last writeback
+  logic         [LINES-1:0]                pinned_q;
+  logic         [ SETS-1:0][   PLRU_W-1:0] plru_q;
 
   function automatic logic [ENTRY_W-1:0] entry_of(logic [SET_W-1:0] set,
                                                   logic [CACHE_WAY_W-1:0] way);
@@ -146,6 +154,8 @@ module lam_lcache_tag
       pipe_tag_flags.entry[CACHE_IDX_W-1:ENTRY_W],
       pipe_tag_poison_entry[CACHE_IDX_W-1:ENTRY_W],
       issue_tag_update.entry[CACHE_IDX_W-1:ENTRY_W],
+      issue_tag_hosts.entry[CACHE_IDX_W-1:ENTRY_W],
+      issue_tag_walk_entry[CACHE_IDX_W-1:ENTRY_W],
       flush_tag_scan_set[CACHE_SET_W-1:SET_W],
       flush_tag_walk_set[CACHE_SET_W-1:SET_W],
       flush_tag_hold_entry[CACHE_IDX_W-1:ENTRY_W],
@@ -270,6 +280,18 @@ module lam_lcache_tag
       };
   assign tag_issue_evict_poison = poison_q[issue_evict_entry];
 
+  // POSTING HOSTS
+  // A writeback takes the hosts of its line as its slot issues, and the
+  // entry starts again from none. The line may be replaced before the write
+  // response returns.
+  logic [ENTRY_W-1:0] hosts_entry;
+  logic [ENTRY_W-1:0] walk_hosts_entry;
+
+  assign hosts_entry = issue_tag_hosts.entry[ENTRY_W-1:0];
+  assign walk_hosts_entry = issue_tag_walk_entry[ENTRY_W-1:0];
+  assign tag_issue_evict_hosts = hosts_q[issue_evict_entry];
+  assign tag_issue_walk_hosts = hosts_q[walk_hosts_entry];
+
   // FLAGS READ
   logic [ENTRY_W-1:0] flags_entry;
 
@@ -321,6 +343,7 @@ module lam_lcache_tag
       fmt_q <= '{default: ACC_NONE};
       poison_q <= '0;
       flags_q <= '0;
+      hosts_q <= '0;
       writing_q <= '0;
     end else begin
       if (flush_tag_wrote_valid) begin
@@ -346,6 +369,13 @@ module lam_lcache_tag
         pinned_q[victim_entry] <= 1'b1;
         plru_q[miss_set] <= plru_touch(plru_q[miss_set], victim_way);
         state_q[victim_entry] <= miss_tag_grant_evict ? CS_EVICTING : CS_FILLING;
+        if (!miss_tag_grant_evict) begin
+          hosts_q[victim_entry] <= '0;
+        end
+      end
+      if (issue_tag_hosts_valid) begin
+        hosts_q[hosts_entry] <= (issue_tag_hosts.clear ? '0 : hosts_q[hosts_entry])
+            | issue_tag_hosts.set;
       end
       if (issue_tag_update_valid) begin
         state_q[update_entry] <= issue_tag_update.state;

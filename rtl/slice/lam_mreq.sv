@@ -26,6 +26,7 @@ module lam_mreq
     output lam_mwr_done_t                  mreq_lcache_wr_done,
     output logic                           mreq_flush_wr_fail_valid,
     output logic           [WR_SLOT_W-1:0] mreq_flush_wr_fail_slot,
+    output logic           [NUM_HOSTS-1:0] mreq_flush_wr_fail_hosts,
 
     // AXI4 manager
     output logic        axi_awvalid,
@@ -121,6 +122,7 @@ module lam_mreq
       .mreq_lcache_wr_done       (mreq_lcache_wr_done),
       .mreq_flush_wr_fail_valid  (mreq_flush_wr_fail_valid),
       .mreq_flush_wr_fail_slot   (mreq_flush_wr_fail_slot),
+      .mreq_flush_wr_fail_hosts  (mreq_flush_wr_fail_hosts),
       .rd_wr_line                (rd_wr_line),
       .wr_rd_hold_valid          (wr_rd_hold_valid),
       .wr_rd_hold_slot           (wr_rd_hold_slot),

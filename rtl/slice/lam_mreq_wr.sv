@@ -13,17 +13,18 @@ module lam_mreq_wr
     input logic rst_n,
 
     // write slots
-    output logic                        mreq_lcache_wr_can_req,
-    output logic                        mreq_lcache_wr_can_wb,
-    output logic           [SLOT_W-1:0] mreq_lcache_wr_slot,
-    input  logic                        lcache_mreq_wr_alloc_valid,
-    input  lam_mwr_alloc_t              lcache_mreq_wr_alloc,
-    input  logic                        lcache_mreq_wr_data_valid,
-    input  lam_mwr_data_t               lcache_mreq_wr_data,
-    output logic                        mreq_lcache_wr_done_valid,
-    output lam_mwr_done_t               mreq_lcache_wr_done,
-    output logic                        mreq_flush_wr_fail_valid,
-    output logic           [SLOT_W-1:0] mreq_flush_wr_fail_slot,
+    output logic                           mreq_lcache_wr_can_req,
+    output logic                           mreq_lcache_wr_can_wb,
+    output logic           [   SLOT_W-1:0] mreq_lcache_wr_slot,
+    input  logic                           lcache_mreq_wr_alloc_valid,
+    input  lam_mwr_alloc_t                 lcache_mreq_wr_alloc,
+    input  logic                           lcache_mreq_wr_data_valid,
+    input  lam_mwr_data_t                  lcache_mreq_wr_data,
+    output logic                           mreq_lcache_wr_done_valid,
+    output lam_mwr_done_t                  mreq_lcache_wr_done,
+    output logic                           mreq_flush_wr_fail_valid,
+    output logic           [   SLOT_W-1:0] mreq_flush_wr_fail_slot,
+    output logic           [NUM_HOSTS-1:0] mreq_flush_wr_fail_hosts,
 
     // hazards against the read slots
     input  logic [ SLOT_LINE_W-1:0] rd_wr_line,
@@ -67,9 +68,10 @@ module lam_mreq_wr
   typedef logic [SLOT_LINE_W-1:0] slot_line_t;
 
   typedef struct packed {
-    logic                writeback;
-    logic [HOST_W-1:0]   host;
-    logic [WR_CTX_W-1:0] ctx;
+    logic                 writeback;
+    logic [NUM_HOSTS-1:0] hosts;
+    logic [HOST_W-1:0]    host;
+    logic [WR_CTX_W-1:0]  ctx;
   } slot_info_t;
 
   typedef struct packed {
@@ -299,6 +301,7 @@ module lam_mreq_wr
         line_q[slot] <= alloc_line;
         info_q[slot] <= '{
             writeback: lcache_mreq_wr_alloc.writeback,
+            hosts: lcache_mreq_wr_alloc.hosts,
             host: lcache_mreq_wr_alloc.host,
             ctx: lcache_mreq_wr_alloc.ctx
         };
@@ -528,9 +531,11 @@ module lam_mreq_wr
 
   // FLUSH ATTEMPTS
   // The FLUSH unit counts every failed attempt, a writeback's first one
-  // included, and sees only the B responses taken for a waiting slot.
+  // included, and sees only the B responses taken for a waiting slot. The
+  // slot keeps its hosts through the reissue.
   assign mreq_flush_wr_fail_valid = b_valid_q && b_error_q;
   assign mreq_flush_wr_fail_slot = b_slot_q;
+  assign mreq_flush_wr_fail_hosts = b_info_q.hosts;
 
   // CONTAINMENT
   logic contain;

@@ -162,6 +162,11 @@ module lam_slice
   logic                                               tag_issue_evict_poison;
   logic                                               issue_tag_update_valid;
   lam_tag_update_t                                    issue_tag_update;
+  logic                                               issue_tag_hosts_valid;
+  lam_tag_hosts_t                                     issue_tag_hosts;
+  logic            [  NUM_HOSTS-1:0]                  tag_issue_evict_hosts;
+  logic            [CACHE_IDX_W-1:0]                  issue_tag_walk_entry;
+  logic            [  NUM_HOSTS-1:0]                  tag_issue_walk_hosts;
   logic                                               pipe_tag_flags_valid;
   lam_tag_flags_t                                     pipe_tag_flags;
   lam_fflags_t                                        tag_pipe_flags;
@@ -257,6 +262,7 @@ module lam_slice
   lam_mwr_done_t                                      mreq_lcache_wr_done;
   logic                                               mreq_flush_wr_fail_valid;
   logic            [  WR_SLOT_W-1:0]                  mreq_flush_wr_fail_slot;
+  logic            [  NUM_HOSTS-1:0]                  mreq_flush_wr_fail_hosts;
   logic                                               mreq_csr_rd_err_valid;
   lam_err_rec_t                                       mreq_csr_rd_err;
   logic                                               mreq_csr_wr_err_valid;
@@ -427,6 +433,11 @@ module lam_slice
       .tag_issue_evict_poison(tag_issue_evict_poison),
       .issue_tag_update_valid(issue_tag_update_valid),
       .issue_tag_update      (issue_tag_update),
+      .issue_tag_hosts_valid (issue_tag_hosts_valid),
+      .issue_tag_hosts       (issue_tag_hosts),
+      .tag_issue_evict_hosts (tag_issue_evict_hosts),
+      .issue_tag_walk_entry  (issue_tag_walk_entry),
+      .tag_issue_walk_hosts  (tag_issue_walk_hosts),
       .pipe_tag_flags_valid  (pipe_tag_flags_valid),
       .pipe_tag_flags        (pipe_tag_flags),
       .tag_pipe_flags        (tag_pipe_flags),
@@ -526,6 +537,11 @@ module lam_slice
       .tag_issue_evict_poison    (tag_issue_evict_poison),
       .issue_tag_update_valid    (issue_tag_update_valid),
       .issue_tag_update          (issue_tag_update),
+      .issue_tag_hosts_valid     (issue_tag_hosts_valid),
+      .issue_tag_hosts           (issue_tag_hosts),
+      .tag_issue_evict_hosts     (tag_issue_evict_hosts),
+      .issue_tag_walk_entry      (issue_tag_walk_entry),
+      .tag_issue_walk_hosts      (tag_issue_walk_hosts),
       .issue_lock_line_lock      (issue_lock_line_lock),
       .lock_issue_line           (lock_issue_line),
       .issue_lock_final_valid    (issue_lock_final_valid),
@@ -588,6 +604,7 @@ module lam_slice
       .mreq_lcache_wr_done       (mreq_lcache_wr_done),
       .mreq_flush_wr_fail_valid  (mreq_flush_wr_fail_valid),
       .mreq_flush_wr_fail_slot   (mreq_flush_wr_fail_slot),
+      .mreq_flush_wr_fail_hosts  (mreq_flush_wr_fail_hosts),
       .slice_csr_trace_valid     (slice_csr_trace_valid),
       .slice_csr_trace           (slice_csr_trace)
   );
@@ -721,6 +738,7 @@ module lam_slice
       .mreq_lcache_wr_done       (mreq_lcache_wr_done),
       .mreq_flush_wr_fail_valid  (mreq_flush_wr_fail_valid),
       .mreq_flush_wr_fail_slot   (mreq_flush_wr_fail_slot),
+      .mreq_flush_wr_fail_hosts  (mreq_flush_wr_fail_hosts),
       .axi_awvalid               (axi_awvalid),
       .axi_awready               (axi_awready),
       .axi_aw                    (axi_aw),
