@@ -33,6 +33,8 @@ module lam_flush_chk
     input lam_flush_slot_t                                               flush_issue,
     input logic                                                          issue_flush_take,
     input logic                                                          mreq_flush_wr_fail_valid,
+    input logic            [   NUM_HOSTS-1:0]                            mreq_flush_wr_fail_hosts,
+    input logic            [   NUM_HOSTS-1:0]                            failed_q,
     input logic                                                          flush_tag_dirty_valid,
     input logic                                                          flush_tag_hold_valid,
     input logic            [ CACHE_IDX_W-1:0]                            flush_tag_hold_entry,
@@ -118,6 +120,41 @@ module lam_flush_chk
     assert property ($rose(err_q[host]) |-> $past(mreq_flush_wr_fail_valid));
   end
 
+  // FAILED WRITEBACK MARKS
+  // A host's mark rises only from a failed attempt of a slot that carries
+  // the host, and falls only when the host's FLUSH completes, which reports
+  // it. A mark raised in the completion cycle stays.
+  logic completion;
+
+  assign completion = issue_flush_take && flush_issue.done;
+
+  completion_status_a :
+  assert property (completion |-> (flush_issue.status == ST_MEM_ERR)
+      == (err_q[flush_issue.host] || failed_q[flush_issue.host]));
+
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_failed
+    logic host_completion;
+    logic host_failure;
+
+    assign host_completion = completion && (flush_issue.host == HOST_W'(host));
+    assign host_failure = mreq_flush_wr_fail_valid && mreq_flush_wr_fail_hosts[host];
+
+    failed_from_slot_hosts_a :
+    assert property ($rose(failed_q[host]) |-> $past(host_failure));
+
+    failed_cleared_by_completion_a :
+    assert property ($fell(failed_q[host]) |-> $past(host_completion));
+
+    completion_clears_failed_a :
+    assert property (host_completion && !host_failure |=> !failed_q[host]);
+
+    failure_kept_at_completion_a :
+    assert property (host_failure |=> failed_q[host]);
+  end
+
+  failed_reported_c :
+  cover property (completion && failed_q[flush_issue.host] && !err_q[flush_issue.host]);
+
   // SLOTS
   take_offered_a :
   assert property (issue_flush_take |-> flush_issue_valid);
@@ -161,6 +198,8 @@ bind lam_flush lam_flush_chk #(
     .flush_issue             (flush_issue),
     .issue_flush_take        (issue_flush_take),
     .mreq_flush_wr_fail_valid(mreq_flush_wr_fail_valid),
+    .mreq_flush_wr_fail_hosts(mreq_flush_wr_fail_hosts),
+    .failed_q                (failed_q),
     .flush_tag_dirty_valid   (flush_tag_dirty_valid),
     .flush_tag_hold_valid    (flush_tag_hold_valid),
     .flush_tag_hold_entry    (flush_tag_hold_entry),

@@ -9,24 +9,28 @@ module lam_lcache_chk
 ) (
     // Whole records come in, and only some of their fields are checked.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input lam_cstate_e     [  LINES-1:0]               state_q,
-    input logic            [  LINES-1:0][TAG_BITS-1:0] tag_q,
-    input logic            [  LINES-1:0]               pinned_q,
-    input logic            [  LINES-1:0]               writing_q,
-    input logic                                        miss_tag_grant_valid,
-    input logic                                        miss_tag_grant_evict,
-    input logic                                        tag_miss_victim_valid,
-    input lam_cstate_e                                 tag_miss_victim_state,
-    input logic            [ENTRY_W-1:0]               victim_entry,
-    input logic                                        intake_tag_pin_valid,
-    input logic            [ENTRY_W-1:0]               pin_entry,
-    input logic                                        lock_tag_unpin_valid,
-    input logic            [ENTRY_W-1:0]               unpin_entry,
-    input logic                                        issue_tag_update_valid,
-    input lam_tag_update_t                             issue_tag_update,
-    input logic            [ENTRY_W-1:0]               update_entry
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input lam_cstate_e     [  LINES-1:0]                state_q,
+    input logic            [  LINES-1:0][ TAG_BITS-1:0] tag_q,
+    input logic            [  LINES-1:0]                pinned_q,
+    input logic            [  LINES-1:0]                writing_q,
+    input logic                                         miss_tag_grant_valid,
+    input logic                                         miss_tag_grant_evict,
+    input logic                                         tag_miss_victim_valid,
+    input lam_cstate_e                                  tag_miss_victim_state,
+    input logic            [ENTRY_W-1:0]                victim_entry,
+    input logic                                         intake_tag_pin_valid,
+    input logic            [ENTRY_W-1:0]                pin_entry,
+    input logic                                         lock_tag_unpin_valid,
+    input logic            [ENTRY_W-1:0]                unpin_entry,
+    input logic                                         issue_tag_update_valid,
+    input lam_tag_update_t                              issue_tag_update,
+    input logic            [ENTRY_W-1:0]                update_entry,
+    input logic            [  LINES-1:0][NUM_HOSTS-1:0] hosts_q,
+    input logic                                         issue_tag_hosts_valid,
+    input lam_tag_hosts_t                               issue_tag_hosts,
+    input logic            [ENTRY_W-1:0]                hosts_entry
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -97,6 +101,29 @@ module lam_lcache_chk
   assert property (issue_tag_update_valid && (state_q[update_entry] == CS_EVICTING) |->
       issue_tag_update.state == CS_FILLING && issue_tag_update.retag);
 
+  // POSTING HOSTS
+  // The hosts are cleared by the fill of a new line and by a writeback as
+  // its slot issues, and a host is added only by a posted op of an owner,
+  // whose entry is pinned. An entry with no line has none.
+  hosts_clear_at_fill_or_writeback_a :
+  assert property (issue_tag_hosts_valid && issue_tag_hosts.clear |->
+      (state_q[hosts_entry] == CS_FILLING) || (issue_tag_update_valid
+      && (update_entry == hosts_entry) && (issue_tag_update.retag
+      || (issue_tag_update.state == CS_CLEAN))));
+
+  hosts_set_by_one_owner_a :
+  assert property (issue_tag_hosts_valid && (issue_tag_hosts.set != '0) |-> $onehot(
+      issue_tag_hosts.set
+  ) && pinned_q[hosts_entry]);
+
+  hosts_update_not_victim_a :
+  assert property (issue_tag_hosts_valid && miss_tag_grant_valid |-> hosts_entry != victim_entry);
+
+  for (genvar entry = 0; entry < LINES; entry++) begin : gen_hosts
+    hosts_only_with_line_a :
+    assert property (state_q[entry] inside {CS_INVALID, CS_FILLING} |-> hosts_q[entry] == '0);
+  end
+
   // KNOWN CONTROL
   control_known_a :
   assert property (!$isunknown({state_q, pinned_q, miss_tag_grant_valid, issue_tag_update_valid}));
@@ -124,5 +151,9 @@ bind lam_lcache_tag lam_lcache_chk #(
     .unpin_entry           (unpin_entry),
     .issue_tag_update_valid(issue_tag_update_valid),
     .issue_tag_update      (issue_tag_update),
-    .update_entry          (update_entry)
+    .update_entry          (update_entry),
+    .hosts_q               (hosts_q),
+    .issue_tag_hosts_valid (issue_tag_hosts_valid),
+    .issue_tag_hosts       (issue_tag_hosts),
+    .hosts_entry           (hosts_entry)
 );

@@ -29,6 +29,7 @@ module lam_mreq_chk
     input lam_mwr_done_t                  mreq_lcache_wr_done,
     input logic                           mreq_flush_wr_fail_valid,
     input logic           [WR_SLOT_W-1:0] mreq_flush_wr_fail_slot,
+    input logic           [NUM_HOSTS-1:0] mreq_flush_wr_fail_hosts,
 
     // AXI4 manager
     input logic        axi_awvalid,
@@ -324,6 +325,13 @@ module lam_mreq_chk
   assert property (lcache_mreq_wr_alloc_valid && !lcache_mreq_wr_alloc.writeback |->
       lcache_mreq_wr_alloc.locked);
 
+  // Only eviction and walk writebacks carry the hosts that posted into
+  // their line. Request writes and poison rewrites, which hold a lock, carry
+  // none.
+  wr_locked_without_hosts_a :
+  assert property (lcache_mreq_wr_alloc_valid && lcache_mreq_wr_alloc.locked |->
+      lcache_mreq_wr_alloc.hosts == '0);
+
   wr_request_share_a :
   assert property (int'(request_held) <= WR_SLOTS - WB_RESERVED_SLOTS);
 
@@ -428,6 +436,7 @@ module lam_mreq_chk
   logic [WR_SLOTS-1:0][DATA_W-1:0] model_data_q;
   logic [WR_SLOTS-1:0][MASK_W-1:0] model_strb_q;
   logic [WR_SLOTS-1:0] model_poison_q;
+  logic [WR_SLOTS-1:0][NUM_HOSTS-1:0] model_hosts_q;
   logic [WR_SLOT_W-1:0] w_ring_q[RING];
   int w_ring_read_q;
   logic b_held_q;
@@ -464,6 +473,7 @@ module lam_mreq_chk
         model_writeback_q[mreq_lcache_wr_slot] <= lcache_mreq_wr_alloc.writeback;
         model_retry_q[mreq_lcache_wr_slot] <= 1'b0;
         model_line_q[mreq_lcache_wr_slot] <= lcache_mreq_wr_alloc.line[LINE_ADDR_W-1:1];
+        model_hosts_q[mreq_lcache_wr_slot] <= lcache_mreq_wr_alloc.hosts;
         model_stamp_q[mreq_lcache_wr_slot] <= next_stamp_q;
         next_stamp_q <= next_stamp_q + 1;
       end
@@ -511,6 +521,11 @@ module lam_mreq_chk
       && axi_w.strb == (model_retry_q[w_slot] ? '1 : model_strb_q[w_slot])
       && axi_w.user == (model_poison_q[w_slot] || model_retry_q[w_slot]));
 
+  // Each failed attempt, the reissue's too, names the hosts of its slot.
+  fail_hosts_of_slot_a :
+  assert property (mreq_flush_wr_fail_valid |->
+      mreq_flush_wr_fail_hosts == model_hosts_q[mreq_flush_wr_fail_slot]);
+
   // A B taken for a waiting slot is acted on in the next cycle, by a done or
   // a reissue.
   b_acted_on_a :
@@ -552,6 +567,7 @@ bind lam_mreq lam_mreq_chk #(
     .mreq_lcache_wr_done       (mreq_lcache_wr_done),
     .mreq_flush_wr_fail_valid  (mreq_flush_wr_fail_valid),
     .mreq_flush_wr_fail_slot   (mreq_flush_wr_fail_slot),
+    .mreq_flush_wr_fail_hosts  (mreq_flush_wr_fail_hosts),
     .axi_awvalid               (axi_awvalid),
     .axi_awready               (axi_awready),
     .axi_aw                    (axi_aw),
