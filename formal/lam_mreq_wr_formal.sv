@@ -68,28 +68,29 @@ module lam_mreq_wr_formal
   end
 
   // WRITE SLOTS
-  logic                       can_req;
-  logic                       can_wb;
-  logic          [SLOT_W-1:0] offered;
-  logic                       done_valid;
-  lam_mwr_done_t              done;
-  logic                       unused_fail_valid;
-  logic          [SLOT_W-1:0] unused_fail_slot;
-  logic                       unused_hold_valid;
-  logic          [SLOT_W-1:0] unused_hold_slot;
-  logic                       free_valid;
-  logic          [SLOT_W-1:0] free_slot;
-  logic                       unused_contained;
-  logic                       awvalid;
-  lam_axi_ax_t                aw;
-  logic                       wvalid;
-  lam_axi_w_t                 w;
-  logic                       bready;
-  logic                       unused_err_valid;
-  lam_err_rec_t               unused_err;
-  logic                       unused_evt_wr_err;
-  logic                       unused_evt_writeback_err;
-  logic                       unused_evt_contained;
+  logic                          can_req;
+  logic                          can_wb;
+  logic          [   SLOT_W-1:0] offered;
+  logic                          done_valid;
+  lam_mwr_done_t                 done;
+  logic                          fail_valid;
+  logic          [   SLOT_W-1:0] fail_slot;
+  logic          [NUM_HOSTS-1:0] fail_hosts;
+  logic                          unused_hold_valid;
+  logic          [   SLOT_W-1:0] unused_hold_slot;
+  logic                          free_valid;
+  logic          [   SLOT_W-1:0] free_slot;
+  logic                          unused_contained;
+  logic                          awvalid;
+  lam_axi_ax_t                   aw;
+  logic                          wvalid;
+  lam_axi_w_t                    w;
+  logic                          bready;
+  logic                          unused_err_valid;
+  lam_err_rec_t                  unused_err;
+  logic                          unused_evt_wr_err;
+  logic                          unused_evt_writeback_err;
+  logic                          unused_evt_contained;
 
   lam_mreq_wr #(
       .SLICE_ID(0),
@@ -107,8 +108,9 @@ module lam_mreq_wr_formal
       .lcache_mreq_wr_data       (data),
       .mreq_lcache_wr_done_valid (done_valid),
       .mreq_lcache_wr_done       (done),
-      .mreq_flush_wr_fail_valid  (unused_fail_valid),
-      .mreq_flush_wr_fail_slot   (unused_fail_slot),
+      .mreq_flush_wr_fail_valid  (fail_valid),
+      .mreq_flush_wr_fail_slot   (fail_slot),
+      .mreq_flush_wr_fail_hosts  (fail_hosts),
       .rd_wr_line                (read_line),
       .wr_rd_hold_valid          (unused_hold_valid),
       .wr_rd_hold_slot           (unused_hold_slot),
@@ -164,6 +166,7 @@ module lam_mreq_wr_formal
   logic [SLOTS-1:0] busy_q;
   logic [SLOTS-1:0] writeback_q;
   logic [SLOTS-1:0] locked_q;  // request class, never in a reserved slot
+  logic [SLOTS-1:0][NUM_HOSTS-1:0] hosts_q;  // hosts given at the reservation
   slot_line_t [SLOTS-1:0] line_q;
   logic [SLOTS-1:0][SLOTS-1:0] older_q;  // [x][s]: x was reserved before s
   logic [SLOTS-1:0] has_data_q;
@@ -305,6 +308,7 @@ module lam_mreq_wr_formal
         busy_q[new_slot] <= 1'b1;
         writeback_q[new_slot] <= alloc.writeback;
         locked_q[new_slot] <= alloc.locked;
+        hosts_q[new_slot] <= alloc.hosts;
         line_q[new_slot] <= new_line;
         has_data_q[new_slot] <= 1'b0;
         retry_q[new_slot] <= 1'b0;
@@ -417,6 +421,12 @@ module lam_mreq_wr_formal
       assert (dut.busy_q == busy_q);
       assert (int'(dut.free_count_q) + busy_count == SLOTS);
       assert (done_valid == (finish != '0));
+      // every failed attempt is reported with the hosts of its slot, the
+      // reissue's too
+      assert (fail_valid == ((b_held_q & b_error_q) != '0));
+      if (fail_valid) begin
+        assert (b_held_q[fail_slot] && (fail_hosts == hosts_q[fail_slot]));
+      end
       if (done_valid) begin
         assert (finish[free_slot] && free_valid);
         assert (done.writeback == writeback_q[free_slot]);
@@ -478,6 +488,7 @@ module lam_mreq_wr_formal
         if (busy_q[slot]) begin
           assert (dut.line_q[slot] == line_q[slot]);
           assert (dut.info_q[slot].writeback == writeback_q[slot]);
+          assert (dut.info_q[slot].hosts == hosts_q[slot]);
           assert (dut.data_valid_q[slot] == has_data_q[slot]);
           assert (dut.retry_q[slot] == retry_q[slot]);
           if (retry_q[slot]) begin
@@ -561,6 +572,7 @@ module lam_mreq_wr_formal
         assert (dut.b_error_q == b_error_q[dut.b_slot_q]);
         assert (dut.b_retried_q == retry_q[dut.b_slot_q]);
         assert (dut.b_info_q.writeback == writeback_q[dut.b_slot_q]);
+        assert (dut.b_info_q.hosts == hosts_q[dut.b_slot_q]);
       end
 
       // W order: the presented beat is the oldest, and the queue holds the rest
@@ -598,6 +610,7 @@ module lam_mreq_wr_formal
       cover (w_take && retry_q[w_order_q[0]]);
       cover (aw_take && (w_count_q != 0));
       cover (done_valid && done.err);
+      cover (fail_valid && retry_q[fail_slot] && (fail_hosts != '0));
       cover (alloc_valid && busy_q[0] && busy_q[1] && (line_q[0] == line_q[1]));
     end
   end
