@@ -591,7 +591,9 @@ gives each error and what is seen afterwards.
      - Memory assumed unchanged. Logged and counted
    * - Writeback (eviction, flush or poison rewrite) answered SLVERR or
        DECERR
-     - None of its own. A FLUSH waiting for it gets ``ST_MEM_ERR``
+     - None of its own. A FLUSH waiting for it gets ``ST_MEM_ERR``, and so
+       does the next FLUSH of each host whose posted ops the line held (see
+       Flush)
      - The write is issued once more with the same AWID and data, full
        strobes and WUSER 1, and reads of the line stay held until it
        completes. The reissue has no trace record. Each failed attempt is
@@ -907,16 +909,43 @@ slot on its line is in flight. The ports do not show when such a slot is
 offered, so this bound is a property of the design and not a timing that a
 testbench can check.
 
-The response has ``ST_MEM_ERR`` if a write that the FLUSH waits for is
-answered with SLVERR or DECERR while it waits, on either attempt, else
-``ST_OK``. A failed attempt answered before the FLUSH began to wait for that
-write does not count. The FLUSH waits for its own walk writebacks from the
-issue of their slots, so a failure of either attempt of one of them counts,
-and it waits for the reissue's write response. It begins to wait for the
-other writebacks at the end of its walk, which the ports do not show. A
-failed attempt of another writeback of the slice answered while the FLUSH is
-outstanding may or may not give ``ST_MEM_ERR``, and one answered before the
-FLUSH was accepted never does.
+A half has ``ST_MEM_ERR`` in two cases, and ``ST_OK`` otherwise:
+
+- A write that the FLUSH waits for is answered with SLVERR or DECERR while
+  it waits, on either attempt. The FLUSH waits for its own walk writebacks
+  from the issue of their slots, so a failure of either attempt of one of
+  them counts, and it waits for the reissue's write response. It begins to
+  wait for the other writebacks at the end of its walk, which the ports do
+  not show.
+- The failure flag of the FLUSH's host is set in the slice when the half
+  completes.
+
+Each slice has an 8-bit failure flag, one bit per host, and each cache entry
+records the hosts whose posted ops (integer and FP posted reductions, in
+every build) have entered its line. An op enters its line at its slot, also
+when the line is poisoned and the op changes nothing. An entry's hosts are
+cleared when the entry is filled with a new line and when an eviction or walk
+writeback of its line issues. That writeback takes the hosts with it, so they
+stay with the write even if the entry holds another line before the write
+response returns. In the trace, a writeback carries the host of each posted
+op of its line whose ``TR_OP`` record comes before the writeback's
+``TR_WRITEBACK`` record and after the line's previous one, provided the line
+stayed cached in between (a Clean victim is dropped without a record, and its
+hosts with it). When either attempt of the writeback (the first write or its
+reissue) is answered with SLVERR or DECERR, the flags of those hosts are set.
+Poison rewrites and WRITE misses carry no hosts.
+
+A flag stays set until the host's next FLUSH completes in that slice. The
+half then reports it and clears it. The flag holds no address, so it is
+reported whatever line failed, also a line outside the FLUSH's range or one
+that the FLUSH never waited for. The error log keeps the address. A failure
+is reported once: when the FLUSH itself waited for the failed write, the same
+FLUSH reports and clears the flag, and the host's next FLUSH does not report
+it again. A failed attempt whose B is transferred 11 or more cycles before
+the half's ``TR_FLUSH`` record is on the trace port is reported by that half.
+A later one leaves the flag set for the host's next FLUSH. A half with the
+decode error neither reports nor clears the flag, and reset clears every
+flag.
 
 When a FLUSH writeback fails, its line is still cached, because a Clean line
 being written back is never chosen as a victim. If the line is still Clean,
