@@ -320,8 +320,9 @@ Atomic cache
 An entry is 128 bytes so that an accumulating line can hold its wide
 accumulator. Plain lines use the low 64 bytes. The data sits in a 1R1W RAM
 with SECDED per 64-bit lane. Tags, states and the other entry fields are in
-flops: accumulator format, touched-element mask, poison, sticky FP flags and
-the blocked-owner field. Each set keeps its tree pseudo-LRU bits.
+flops: accumulator format, touched-element mask, poison, sticky FP flags, the
+blocked-owner field and the posting hosts (see Flush). Each set keeps its
+tree pseudo-LRU bits.
 
 .. list-table::
    :header-rows: 1
@@ -625,8 +626,10 @@ marks such writes as locked when it takes the slot, and the checker of
 lam_mreq counts the busy slots of each class from that bit.
 
 A writeback whose write response is SLVERR or DECERR keeps its slot, and the
-line's reads stay held. It is issued once more with the same data, full
-strobes and WUSER set, and it reports done with an error only after that.
+line's reads stay held. The slot also keeps the posting hosts it took from
+the cache entry, and every failed attempt reports them to lam_flush. It is
+issued once more with the same data, full strobes and WUSER set, and it
+reports done with an error only after that.
 If the reissue fails too, the slice enters containment. Each read return
 accepted by that slice afterwards is treated as poisoned until reset, because
 memory may now hold stale data without poison. A WRITE miss with a failed
@@ -685,12 +688,35 @@ When its walk ends, the FLUSH adds every writeback then in flight to those it
 waits for. Once all of them have their write responses, a completion slot
 emits the ``TR_FLUSH`` record and the response. The status is
 ``ST_MEM_ERR`` if an attempt of one of these writes was answered with an
-error while the FLUSH waited for it. An attempt of another writeback that
-was answered before the walk ended is not counted. lam_flush takes each
-attempt's outcome from the B responses that lam_mreq accepted, because
-lam_mreq reports a writeback done only after its reissue. A stray B therefore
-never fails a FLUSH or makes a line dirty again.
+error while the FLUSH waited for it, or if the host's failure flag is set
+when the completion slot issues. lam_flush takes each attempt's outcome
+from the B responses that lam_mreq accepted, because lam_mreq reports a
+writeback done only after its reissue. A stray B therefore never fails a
+FLUSH or makes a line dirty again.
 The flags are the OR of the ``TR_WRITEBACK`` records of the walk.
+
+The failure flag covers a writeback that failed before the FLUSH began to
+wait for it. By then the entry may hold another line, so the cache cannot
+tell whose reductions the failed write carried. The record travels with the
+write instead:
+
+- Each tag entry keeps an 8-bit set of posting hosts. D0 adds the host of
+  each posted op that issues on the entry (its own slot or the fill slot of
+  a posted miss). The set is cleared when a clean or invalid way is chosen
+  as a victim and by the fill slot, which adds its own host if it is
+  posted.
+- An eviction or walk writeback slot reads the set at D0, clears it, and
+  passes it to lam_mreq with the write slot. Request writes and poison
+  rewrites pass an empty set.
+- Each failed attempt of the slot, first write or reissue, ORs the set into
+  the per-host flag in lam_flush. The flag is sticky.
+- A completion slot reads its host's flag as it issues and clears it in that
+  cycle. A failure raised in the same cycle stays set for the next FLUSH.
+
+The flag holds no address, so a host can get ``ST_MEM_ERR`` for a line
+outside its range. The error log has the address. The set is updated at D0
+because the D0 order of a posted op and a writeback on one entry is the
+order in which the op reaches the written data.
 
 A Clean line is never dropped as a victim while a walk writeback of it is in
 flight, so a failed attempt always finds it cached. The failed attempt makes
@@ -737,7 +763,8 @@ memory or flags.
      - The WRITE completes with a memory error. No reissue
    * - Writeback gets a write error
      - Reissued once with WUSER set. Logged, counted, interrupt. A FLUSH
-       waiting for it completes with a memory error
+       waiting for it completes with a memory error, and the failure flags
+       of the hosts it carries are set
    * - Writeback reissue gets a write error
      - The slice enters containment until reset
    * - Single-bit cache ECC error
