@@ -164,3 +164,32 @@ Second review
      - A second failure puts the slice in containment. Every later memory
        read of that slice returns poison until reset.
      - Tests ``persistent_write_errors`` and ``writes_failing_twice``
+
+Revisions after release 1.0
+---------------------------
+
+The revisions of the plan after release 1.0 were reviewed once more by a
+reviewer who had no part in them and who worked cases through them in the
+same way. Their cases are numbered on from the first review, and each row
+is added here with the change that fixes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R13
+     - Host 3 posts to line A in cache entry e. e is evicted and refilled
+       with line B before A's write response returns SLVERR. The failure
+       flag takes e's current hosts, so host 3's flag stays clear and its
+       FLUSH over A answers ``ST_OK`` while memory holds A poisoned.
+     - High
+     - Each entry records its posting hosts. The set moves into the write
+       slot when the writeback issues, and each failed attempt ORs the
+       slot's set into a per-host flag. A FLUSH reports its host's flag as
+       it completes and clears it.
+     - Test ``flush_failure_refilled_entry``
