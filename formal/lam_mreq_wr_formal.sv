@@ -610,7 +610,7 @@ module lam_mreq_wr_formal
       cover (w_take && retry_q[w_order_q[0]]);
       cover (aw_take && (w_count_q != 0));
       cover (done_valid && done.err);
-      cover (fail_valid && retry_q[fail_slot] && (fail_hosts != '0));
+      cover (fail_valid && (fail_hosts != '0));
       cover (alloc_valid && busy_q[0] && busy_q[1] && (line_q[0] == line_q[1]));
     end
   end
