@@ -431,11 +431,12 @@ numbers are zero-extended into the AXI ID. Reservations name one of two lines
 of slice 0, so that slots of one line meet often.
 
 The harness keeps a model of each slot: busy from its reservation until the
-cycle after its final B, whether it is a writeback, its line, which busy slots
-were reserved before it, its data, and where its write is (pick register, AW
-register, waiting for W, waiting for B, B register). The AWs that owe their W
-are kept in order. A writeback whose first B is an error keeps its slot and
-goes out once more with full strobes and poison.
+cycle after its final B, whether it is a writeback, its line, the posting
+hosts given with it, which busy slots were reserved before it, its data, and
+where its write is (pick register, AW register, waiting for W, waiting for B,
+B register). The AWs that owe their W are kept in order. A writeback whose
+first B is an error keeps its slot and goes out once more with full strobes
+and poison.
 
 The harness assumes of the cache that a write holding its line's lock (a
 request write, which includes a poison rewrite) is reserved only while
@@ -478,6 +479,11 @@ simulation (``b_stray_dropped_a`` and ``b_stray_not_to_flush_a``, which the
        a slot is freed once, by the B of its last attempt, and the done record
        carries its writeback flag and outcome.
      - ``write_slots_match_a``
+   * - Hosts of a failed attempt
+     - Every attempt answered with an error, the reissue's too, is reported
+       to the FLUSH unit with the posting hosts given at the slot's
+       reservation.
+     - ``fail_hosts_of_slot_a``
    * - B within a bound
      - With memory answering, a slot with its data and no busy slot of its
        line reserved before it takes its B within 9 cycles, and again after
@@ -491,17 +497,18 @@ its W, the data in the cycle after the reservation, and no reads. Only the
 completion bound is asserted there, since ``prove`` covers the rest at every
 depth. ``cover`` reaches, within 16 cycles, all four slots busy, both
 reserved slots held by writebacks, the AW and the W of a reissue, an AW while
-an earlier W is owed, a done with an error, and a reservation behind a busy
-slot of the same line. The cover and bounded tasks keep only the low byte of
-the data, strobes and context free, which the unit only passes through. A
-bound of 7 cycles fails at cycle 18, and a bound of 8 was not decided within 8
-minutes, so the task checks 9.
+an earlier W is owed, a done with an error, a failed attempt reported with
+posting hosts, and a reservation behind a busy slot of the same line. The
+cover and bounded tasks keep only the low byte of the data, strobes and
+context free, which the unit only passes through. A bound of 7 cycles fails
+at cycle 18, and a bound of 8 was not decided within 8 minutes, so the task
+checks 9.
 
 For the induction step the harness asserts, for every busy slot, the unit's
-line, writeback flag, data, retry and issued bits against the model, the
-predecessor and tail bits of the line's chain, that the reservation order is
-a strict order, that each write is in one place at a time, and the contents
-of the pick, AW and B registers and of the W queue.
+line, writeback flag, posting hosts, data, retry and issued bits against the
+model, the predecessor and tail bits of the line's chain, that the
+reservation order is a strict order, that each write is in one place at a
+time, and the contents of the pick, AW and B registers and of the W queue.
 
 The unit's layout check now requires only that the slot number fits the AXI
 ID, so that four slots can be built. The default build still has equal
@@ -623,25 +630,28 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
    * - ``lam_mreq_wr`` ``prove``
      - Write slots, 4 slots, 2 reserved
      - Induction, k = 1
-     - 83 s
-     - 65 s
+     - 125 s
+     - 94 s
    * - ``lam_mreq_wr`` ``bound``
      - Write slots, 4 slots, 2 reserved
      - Bounded, depth 28
-     - 95 s
-     - 95 s
+     - 356 s
+     - 107 s
    * - ``lam_mreq_wr`` ``cover``
      - Write slots, 4 slots, 2 reserved
-     - Cover, 7 of 7 within 16 cycles
-     - 9 s
-     - 9 s
+     - Cover, 8 of 8 within 16 cycles
+     - 52 s
+     - 14 s
 
 The times are from one run of ``make formal`` on the shared 8-core machine
 while other jobs kept its load between 15 and 45, so the wall times are
 several times what an idle machine gives. The whole run took 21 minutes of
 wall time and 7.9 minutes of processor time, one task at a time. The six rows
 of ``lam_rbuf`` and ``lam_hport`` are from a later run of those tasks alone,
-two at a time, after the host ports began to count an entry until its free. Tools were
+two at a time, after the host ports began to count an entry until its free.
+The three rows of ``lam_mreq_wr`` are from a later run of those tasks alone,
+one at a time with the commands of ``make formal``, after the write slots
+began to carry their posting hosts. Tools were
 Yosys 0.69, SBY 0.68, Bitwuzla 0.8.2 and Yices 2.7.0.
 
 With the new assertions bound, ``make test`` on the default build (seed 1)
