@@ -373,9 +373,10 @@ module lam_lcache_tag
           hosts_q[victim_entry] <= '0;
         end
       end
-      if (issue_tag_hosts_valid) begin
-        hosts_q[hosts_entry] <= (issue_tag_hosts.clear ? '0 : hosts_q[hosts_entry])
-            | issue_tag_hosts.set;
+      for (int entry = 0; entry < LINES; entry++) begin
+        if (issue_tag_hosts_valid && (hosts_entry == ENTRY_W'(entry))) begin
+          hosts_q[entry] <= (issue_tag_hosts.clear ? '0 : hosts_q[entry]) | issue_tag_hosts.set;
+        end
       end
       if (issue_tag_update_valid) begin
         state_q[update_entry] <= issue_tag_update.state;
