@@ -1,6 +1,7 @@
 // Lamprey-AMO engine: eight host ports, two slices, extent table and registers.
 module lam_top
   import lam_pkg::*;
+  import lam_lcache_pkg::*;
 #(
     parameter bit LAM_COMBINE = lam_cfg_pkg::LAM_COMBINE,
     parameter bit LAM_HALF = lam_cfg_pkg::LAM_HALF,
@@ -65,61 +66,61 @@ module lam_top
   );
 
   // HOST PORTS TO ARBITER
-  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0]                        hport_sarb_valid;
-  lam_host_req_t  [ NUM_HOSTS-1:0][NUM_SLICES-1:0]                        hport_sarb_req;
-  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0][         EXTENT_W-1:0] hport_sarb_extent;
-  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0][                  4:0] hport_sarb_set;
-  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0][$clog2(LOCK_SETS)-1:0] hport_sarb_lock_set;
-  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0]                        hport_sarb_shared;
-  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0]                        hport_sarb_release;
-  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0]                        sarb_hport_grant;
+  logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               hport_sarb_valid;
+  lam_host_req_t  [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               hport_sarb_req;
+  logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0][EXTENT_W-1:0] hport_sarb_extent;
+  logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0][         4:0] hport_sarb_set;
+  lam_lock_rows_t [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               hport_sarb_lock_rows;
+  logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               hport_sarb_shared;
+  logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               hport_sarb_release;
+  logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               sarb_hport_grant;
 
   // ARBITER TO SLICES
-  logic           [NUM_SLICES-1:0]                                        sarb_slice_valid;
-  lam_slice_req_t [NUM_SLICES-1:0]                                        sarb_slice_req;
-  logic           [NUM_SLICES-1:0]                                        slice_sarb_ready;
-  logic           [NUM_SLICES-1:0][          31:0]                        slice_sarb_set_hold;
-  logic           [NUM_SLICES-1:0][ LOCK_SETS-1:0]                        slice_sarb_lock_full;
+  logic           [NUM_SLICES-1:0]                                 sarb_slice_valid;
+  lam_slice_req_t [NUM_SLICES-1:0]                                 sarb_slice_req;
+  logic           [NUM_SLICES-1:0]                                 slice_sarb_ready;
+  logic           [NUM_SLICES-1:0][            31:0]               slice_sarb_set_hold;
+  logic           [NUM_SLICES-1:0][LOCK_ENTRIES-1:0]               slice_sarb_lock_busy;
 
   // EXTENT TABLE
-  logic                                                                   xtbl_ready;
-  logic                                                                   xtbl_sarb_pending_valid;
-  logic           [  EXTENT_W-1:0]                                        xtbl_sarb_pending_extent;
-  logic           [NUM_SLICES-1:0]                                        slice_xtbl_lookup_valid;
-  logic           [NUM_SLICES-1:0][  EXTENT_W-1:0]                        slice_xtbl_lookup_extent;
-  lam_extent_t    [NUM_SLICES-1:0]                                        xtbl_slice_entry;
-  logic           [NUM_SLICES-1:0]                                        xtbl_slice_busy;
-  logic           [NUM_SLICES-1:0]                                        xtbl_slice_snapshot;
-  logic           [NUM_SLICES-1:0]                                        slice_xtbl_drained;
-  logic           [NUM_SLICES-1:0][  EXTENT_W-1:0]                        sarb_xtbl_extent;
+  logic                                                            xtbl_ready;
+  logic                                                            xtbl_sarb_pending_valid;
+  logic           [  EXTENT_W-1:0]                                 xtbl_sarb_pending_extent;
+  logic           [NUM_SLICES-1:0]                                 slice_xtbl_lookup_valid;
+  logic           [NUM_SLICES-1:0][    EXTENT_W-1:0]               slice_xtbl_lookup_extent;
+  lam_extent_t    [NUM_SLICES-1:0]                                 xtbl_slice_entry;
+  logic           [NUM_SLICES-1:0]                                 xtbl_slice_busy;
+  logic           [NUM_SLICES-1:0]                                 xtbl_slice_snapshot;
+  logic           [NUM_SLICES-1:0]                                 slice_xtbl_drained;
+  logic           [NUM_SLICES-1:0][    EXTENT_W-1:0]               sarb_xtbl_extent;
 
-  logic                                                                   csr_xtbl_valid;
-  logic                                                                   csr_xtbl_write;
-  logic           [  EXTENT_W-1:0]                                        csr_xtbl_extent;
-  lam_extent_t                                                            csr_xtbl_wdata;
-  logic                                                                   xtbl_csr_done;
-  lam_extent_t                                                            xtbl_csr_rdata;
+  logic                                                            csr_xtbl_valid;
+  logic                                                            csr_xtbl_write;
+  logic           [  EXTENT_W-1:0]                                 csr_xtbl_extent;
+  lam_extent_t                                                     csr_xtbl_wdata;
+  logic                                                            xtbl_csr_done;
+  lam_extent_t                                                     xtbl_csr_rdata;
 
   // SLICE RESPONSES
-  logic           [NUM_SLICES-1:0]                                        slice_hport_rsp_valid;
-  lam_slice_rsp_t [NUM_SLICES-1:0]                                        slice_hport_rsp;
-  logic           [NUM_SLICES-1:0][ NUM_HOSTS-1:0]                        hport_slice_rsp_credit;
-  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0]                        hport_rsp_credit;
-  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0]                        slice_rsp_valid_for_host;
-  lam_host_rsp_t  [NUM_SLICES-1:0]                                        slice_rsp_payload;
-  logic           [NUM_SLICES-1:0]                                        slice_hport_free_valid;
-  logic           [NUM_SLICES-1:0][    HOST_W-1:0]                        slice_hport_free_host;
-  logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0]                        slice_free_for_host;
+  logic           [NUM_SLICES-1:0]                                 slice_hport_rsp_valid;
+  lam_slice_rsp_t [NUM_SLICES-1:0]                                 slice_hport_rsp;
+  logic           [NUM_SLICES-1:0][   NUM_HOSTS-1:0]               hport_slice_rsp_credit;
+  logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               hport_rsp_credit;
+  logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               slice_rsp_valid_for_host;
+  lam_host_rsp_t  [NUM_SLICES-1:0]                                 slice_rsp_payload;
+  logic           [NUM_SLICES-1:0]                                 slice_hport_free_valid;
+  logic           [NUM_SLICES-1:0][      HOST_W-1:0]               slice_hport_free_host;
+  logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               slice_free_for_host;
 
   // SLICES TO REGISTERS
-  logic           [NUM_SLICES-1:0]                                        slice_csr_trace_valid;
-  lam_trace_t     [NUM_SLICES-1:0]                                        slice_csr_trace;
-  lam_slice_evt_t [NUM_SLICES-1:0]                                        slice_csr_evt;
-  logic           [NUM_SLICES-1:0][           3:0]                        slice_csr_err_valid;
-  lam_err_rec_t   [NUM_SLICES-1:0][           3:0]                        slice_csr_err;
-  logic           [NUM_SLICES-1:0]                                        slice_csr_fflags_valid;
-  lam_fflags_t    [NUM_SLICES-1:0]                                        slice_csr_fflags;
-  logic           [NUM_SLICES-1:0]                                        slice_csr_contained;
+  logic           [NUM_SLICES-1:0]                                 slice_csr_trace_valid;
+  lam_trace_t     [NUM_SLICES-1:0]                                 slice_csr_trace;
+  lam_slice_evt_t [NUM_SLICES-1:0]                                 slice_csr_evt;
+  logic           [NUM_SLICES-1:0][             3:0]               slice_csr_err_valid;
+  lam_err_rec_t   [NUM_SLICES-1:0][             3:0]               slice_csr_err;
+  logic           [NUM_SLICES-1:0]                                 slice_csr_fflags_valid;
+  lam_fflags_t    [NUM_SLICES-1:0]                                 slice_csr_fflags;
+  logic           [NUM_SLICES-1:0]                                 slice_csr_contained;
 
   // RESPONSE ROUTING
   // Each slice response and each request-buffer free is steered to the port
@@ -155,7 +156,7 @@ module lam_top
         .hport_sarb_req        (hport_sarb_req[host]),
         .hport_sarb_extent     (hport_sarb_extent[host]),
         .hport_sarb_set        (hport_sarb_set[host]),
-        .hport_sarb_lock_set   (hport_sarb_lock_set[host]),
+        .hport_sarb_lock_rows  (hport_sarb_lock_rows[host]),
         .hport_sarb_shared     (hport_sarb_shared[host]),
         .hport_sarb_release    (hport_sarb_release[host]),
         .sarb_hport_grant      (sarb_hport_grant[host]),
@@ -176,14 +177,14 @@ module lam_top
       .hport_sarb_req          (hport_sarb_req),
       .hport_sarb_extent       (hport_sarb_extent),
       .hport_sarb_set          (hport_sarb_set),
-      .hport_sarb_lock_set     (hport_sarb_lock_set),
+      .hport_sarb_lock_rows    (hport_sarb_lock_rows),
       .hport_sarb_shared       (hport_sarb_shared),
       .hport_sarb_release      (hport_sarb_release),
       .sarb_hport_grant        (sarb_hport_grant),
       .xtbl_sarb_pending_valid (xtbl_sarb_pending_valid),
       .xtbl_sarb_pending_extent(xtbl_sarb_pending_extent),
       .slice_sarb_set_hold     (slice_sarb_set_hold),
-      .slice_sarb_lock_full    (slice_sarb_lock_full),
+      .slice_sarb_lock_busy    (slice_sarb_lock_busy),
       .sarb_slice_valid        (sarb_slice_valid),
       .sarb_slice_req          (sarb_slice_req),
       .slice_sarb_ready        (slice_sarb_ready)
@@ -272,7 +273,7 @@ module lam_top
         .sarb_slice_req          (sarb_slice_req[slice]),
         .slice_sarb_ready        (slice_sarb_ready[slice]),
         .slice_sarb_set_hold     (slice_sarb_set_hold[slice]),
-        .slice_sarb_lock_full    (slice_sarb_lock_full[slice]),
+        .slice_sarb_lock_busy    (slice_sarb_lock_busy[slice]),
         .slice_xtbl_lookup_valid (slice_xtbl_lookup_valid[slice]),
         .slice_xtbl_lookup_extent(slice_xtbl_lookup_extent[slice]),
         .xtbl_slice_entry        (xtbl_slice_entry[slice]),

@@ -3,9 +3,9 @@ module lam_lock_chk
   import lam_pkg::*;
   import lam_lcache_pkg::*;
 #(
-    parameter  int unsigned SETS    = LOCK_SETS,
+    parameter  int unsigned ROWS    = LOCK_ROWS,
     parameter  int unsigned WAYS    = LOCK_WAYS,
-    localparam int unsigned ENTRIES = SETS * WAYS
+    localparam int unsigned ENTRIES = ROWS * WAYS
 ) (
     // Whole records come in, and only some of their fields are checked.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -15,7 +15,7 @@ module lam_lock_chk
     input logic       [    ENTRIES-1:0][LINE_ADDR_W-1:0] line_q,
     input logic       [    ENTRIES-1:0]                  next_valid_q,
     input logic                                          intake_lock_valid,
-    input logic       [ LOCK_SET_W-1:0]                  intake_lock_set,
+    input logic       [       WAYS-1:0][ LOCK_ROW_W-1:0] intake_lock_rows,
     input logic       [LINE_ADDR_W-1:0]                  intake_lock_line,
     input logic       [ RBUF_IDX_W-1:0]                  intake_lock_rbuf,
     input lam_kind_t                                     intake_lock_kind,
@@ -23,6 +23,7 @@ module lam_lock_chk
     input logic                                          intake_append,
     input logic       [ LOCK_IDX_W-1:0]                  intake_lock,
     input logic                                          lock_intake_stall,
+    input logic       [    ENTRIES-1:0]                  lock_sarb_busy,
     input logic                                          issue_lock_final_valid,
     input logic       [ LOCK_IDX_W-1:0]                  issue_lock_final_lock,
     input logic                                          pipe_lock_final_valid,
@@ -146,24 +147,97 @@ module lam_lock_chk
   write_final_from_owner_m :
   assume property (pipe_lock_final_valid |-> owned_q[pipe_lock_final_lock]);
 
+  // CANDIDATES
+  // Entry row * WAYS + w is the candidate of way w at that row. The row
+  // hash is checked at the package's size only, against a second form of it
+  // in which way w evaluates the chunks as a polynomial at alpha^w by
+  // Horner's rule, with a general GF(16) multiply.
+  localparam bit PACKAGE_SIZE = (ROWS == LOCK_ROWS) && (WAYS == LOCK_WAYS);
+
+  function automatic logic [LOCK_ROW_W-1:0] gf16_multiply(logic [LOCK_ROW_W-1:0] left,
+                                                          logic [LOCK_ROW_W-1:0] right);
+    logic [LOCK_ROW_W-1:0] product;
+    product = '0;
+    for (int bit_index = LOCK_ROW_W - 1; bit_index >= 0; bit_index--) begin
+      product = {product[2:0], 1'b0} ^ (product[3] ? 4'b0011 : 4'b0000);
+      if (right[bit_index]) begin
+        product ^= left;
+      end
+    end
+    return product;
+  endfunction
+
+  function automatic lam_lock_rows_t reference_rows(logic [LINE_ADDR_W-1:0] line);
+    lam_lock_rows_t rows;
+    logic [LOCK_ROW_W-1:0] point;
+    logic [LOCK_ROW_W-1:0] chunk;
+    point = 4'b0001;
+    for (int way = 0; way < LOCK_WAYS; way++) begin
+      rows[way] = '0;
+      for (int chunk_index = LOCK_CHUNKS - 1; chunk_index >= 0; chunk_index--) begin
+        chunk = '0;
+        for (int bit_index = 0; bit_index < LOCK_ROW_W; bit_index++) begin
+          if (1 + LOCK_ROW_W * chunk_index + bit_index < LINE_ADDR_W) begin
+            chunk[bit_index] = line[1+LOCK_ROW_W*chunk_index+bit_index];
+          end
+        end
+        rows[way] = gf16_multiply(rows[way], point) ^ chunk;
+      end
+      point = gf16_multiply(point, 4'b0010);
+    end
+    return rows;
+  endfunction
+
+  function automatic logic [LOCK_IDX_W-1:0] candidate_of(logic [LOCK_ROW_W-1:0] row, int way);
+    return LOCK_IDX_W'(row * WAYS + way);
+  endfunction
+
+  logic [WAYS-1:0] intake_way_busy;  // valid and not freed in this cycle
+  logic [WAYS-1:0] intake_way_is;  // intake_lock is this way's candidate
+  logic [WAYS-1:0] lowest_free_way;
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      intake_way_busy[way] = valid_q[candidate_of(intake_lock_rows[way], way)] &&
+          !(release_free && (release_lock == candidate_of(intake_lock_rows[way], way)));
+      intake_way_is[way] = (intake_lock == candidate_of(intake_lock_rows[way], way));
+    end
+    lowest_free_way = ~intake_way_busy & (intake_way_busy + 1'b1);
+  end
+
   // AT MOST ONE ENTRY PER LINE
-  for (genvar first = 0; first < ENTRIES; first++) begin : gen_first
-    for (genvar second = first + 1; second < ENTRIES; second++) begin : gen_second
-      if ((first / WAYS) == (second / WAYS)) begin : gen_same_set
+  // With every entry at a candidate of its line, two entries of one line
+  // would sit in two ways at that line's rows.
+  if (PACKAGE_SIZE) begin : gen_unique
+    lam_lock_rows_t [ENTRIES-1:0] entry_rows;
+
+    for (genvar lock = 0; lock < ENTRIES; lock++) begin : gen_hashed
+      assign entry_rows[lock] = lock_rows_of(line_q[lock]);
+
+      hashed_row_a :
+      assert property (valid_q[lock] |-> (entry_rows[lock][lock%WAYS] == LOCK_ROW_W'(lock / WAYS)));
+
+      for (genvar way = 0; way < WAYS; way++) begin : gen_way
+        if (way != lock % WAYS) begin : gen_other
+          logic [LOCK_IDX_W-1:0] other;
+
+          assign other = candidate_of(entry_rows[lock][way], way);
+
+          one_entry_per_line_a :
+          assert property (!(valid_q[lock] && valid_q[other] && (line_q[other] == line_q[lock])));
+        end
+      end
+    end
+  end else begin : gen_unique_all
+    for (genvar first = 0; first < ENTRIES; first++) begin : gen_first
+      for (genvar second = first + 1; second < ENTRIES; second++) begin : gen_second
         one_entry_per_line_a :
         assert property (!(valid_q[first] && valid_q[second] && (line_q[first] == line_q[second])));
       end
     end
   end
 
-  // LINES LIVE IN THEIR HASHED SET
-  // The set hash is the package's, so it holds at the package's size only.
   for (genvar lock = 0; lock < ENTRIES; lock++) begin : gen_entry
-    if (SETS == LOCK_SETS) begin : gen_hashed
-      hashed_set_a :
-      assert property (valid_q[lock] |-> (lock_set_of(line_q[lock]) == LOCK_SET_W'(lock / WAYS)));
-    end
-
     waiter_needs_entry_a :
     assert property (next_valid_q[lock] |-> valid_q[lock]);
 
@@ -194,13 +268,23 @@ module lam_lock_chk
   alloc_or_append_a :
   assert property (intake_lock_valid |-> $onehot({intake_alloc, intake_append, lock_intake_stall}));
 
-  if (SETS == LOCK_SETS) begin : gen_intake_hash
-    intake_set_a :
-    assert property (intake_lock_valid |-> (intake_lock_set == lock_set_of(intake_lock_line)));
+  if (PACKAGE_SIZE) begin : gen_intake_hash
+    intake_rows_a :
+    assert property (intake_lock_valid |-> (intake_lock_rows == reference_rows(intake_lock_line)));
   end
 
-  stall_set_full_a :
-  assert property (lock_intake_stall |-> (valid_q[intake_lock_set*WAYS+:WAYS] == '1));
+  append_candidate_a :
+  assert property (intake_append |-> (intake_way_is & intake_way_busy) != '0);
+
+  alloc_lowest_free_way_a :
+  assert property (intake_alloc |-> (lowest_free_way != '0) && (intake_way_is == lowest_free_way));
+
+  stall_all_candidates_busy_a :
+  assert property (lock_intake_stall |-> (intake_way_busy == '1));
+
+  // OCCUPANCY MAP
+  occupancy_map_a :
+  assert property (lock_sarb_busy == $past(valid_q));
 
   // FINAL SLOTS AND RELEASE
   final_live_entry_a :
@@ -265,7 +349,7 @@ module lam_lock_chk
 endmodule
 
 bind lam_lock lam_lock_chk #(
-    .SETS(SETS),
+    .ROWS(ROWS),
     .WAYS(WAYS)
 ) lock_chk (
     .clk                     (clk),
@@ -274,7 +358,7 @@ bind lam_lock lam_lock_chk #(
     .line_q                  (line_q),
     .next_valid_q            (next_valid_q),
     .intake_lock_valid       (intake_lock_valid),
-    .intake_lock_set         (intake_lock_set),
+    .intake_lock_rows        (intake_lock_rows),
     .intake_lock_line        (intake_lock_line),
     .intake_lock_rbuf        (intake_lock_rbuf),
     .intake_lock_kind        (intake_lock_kind),
@@ -282,6 +366,7 @@ bind lam_lock lam_lock_chk #(
     .intake_append           (intake_append),
     .intake_lock             (intake_lock),
     .lock_intake_stall       (lock_intake_stall),
+    .lock_sarb_busy          (lock_sarb_busy),
     .issue_lock_final_valid  (issue_lock_final_valid),
     .issue_lock_final_lock   (issue_lock_final_lock),
     .pipe_lock_final_valid   (pipe_lock_final_valid),

@@ -11,19 +11,20 @@ module lam_sarb_chk
     input logic clk,
     input logic rst_n,
 
-    input logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0] hport_sarb_valid,
-    input lam_host_req_t  [ NUM_HOSTS-1:0][NUM_SLICES-1:0] hport_sarb_req,
-    input logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0] hport_sarb_shared,
-    input logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0] hport_sarb_release,
-    input logic           [ NUM_HOSTS-1:0][NUM_SLICES-1:0] sarb_hport_grant,
-    input logic                                            xtbl_sarb_pending_valid,
-    input logic           [  EXTENT_W-1:0]                 xtbl_sarb_pending_extent,
-    input logic           [NUM_SLICES-1:0][          31:0] slice_sarb_set_hold,
-    input logic           [NUM_SLICES-1:0][ LOCK_SETS-1:0] slice_sarb_lock_full,
-    input logic           [NUM_SLICES-1:0]                 sarb_slice_valid,
-    input lam_slice_req_t [NUM_SLICES-1:0]                 sarb_slice_req,
-    input logic           [NUM_SLICES-1:0]                 slice_sarb_ready,
-    input logic           [NUM_SLICES-1:0][    POOL_W-1:0] pool
+    input logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0] hport_sarb_valid,
+    input lam_host_req_t  [ NUM_HOSTS-1:0][  NUM_SLICES-1:0] hport_sarb_req,
+    input logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0] hport_sarb_shared,
+    input logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0] hport_sarb_release,
+    input logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0] sarb_hport_grant,
+    input logic                                              xtbl_sarb_pending_valid,
+    input logic           [  EXTENT_W-1:0]                   xtbl_sarb_pending_extent,
+    input logic           [NUM_SLICES-1:0][            31:0] slice_sarb_set_hold,
+    input lam_lock_rows_t [ NUM_HOSTS-1:0][  NUM_SLICES-1:0] hport_sarb_lock_rows,
+    input logic           [NUM_SLICES-1:0][LOCK_ENTRIES-1:0] slice_sarb_lock_busy,
+    input logic           [NUM_SLICES-1:0]                   sarb_slice_valid,
+    input lam_slice_req_t [NUM_SLICES-1:0]                   sarb_slice_req,
+    input logic           [NUM_SLICES-1:0]                   slice_sarb_ready,
+    input logic           [NUM_SLICES-1:0][      POOL_W-1:0] pool
 );
 
   localparam int unsigned SET_LSB = LINE_OFFSET_W + 1;
@@ -59,10 +60,23 @@ module lam_sarb_chk
       assert property (grant[slice][host]
           |-> !slice_sarb_set_hold[slice][hport_sarb_req[host][slice].addr[SET_LSB+:SET_W]]);
 
-      no_grant_full_lock_set_a :
-      assert property (grant[slice][host] |-> !slice_sarb_lock_full[slice][lock_set_of(
-          hport_sarb_req[host][slice].addr[LINE_OFFSET_W+:LINE_ADDR_W]
-      )]);
+      // The route copy carries the rows of the queued request's own line,
+      // and no head is granted while every candidate is busy in the map.
+      lam_lock_rows_t head_rows;
+      logic [LOCK_WAYS-1:0] head_way_busy;
+
+      assign head_rows = lock_rows_of(hport_sarb_req[host][slice].addr[LINE_OFFSET_W+:LINE_ADDR_W]);
+
+      for (genvar way = 0; way < LOCK_WAYS; way++) begin : gen_way
+        assign head_way_busy[way] =
+            slice_sarb_lock_busy[slice][LOCK_IDX_W'(head_rows[way]*LOCK_WAYS+way)];
+      end
+
+      route_rows_a :
+      assert property (hport_sarb_valid[host][slice] |-> hport_sarb_lock_rows[host][slice] == head_rows);
+
+      no_grant_all_candidates_busy_a :
+      assert property (grant[slice][host] |-> head_way_busy != '1);
 
       no_grant_empty_pool_a :
       assert property (grant[slice][host] && hport_sarb_shared[host][slice] |-> pool[slice] != '0);
@@ -126,7 +140,8 @@ bind lam_sarb lam_sarb_chk #(
     .xtbl_sarb_pending_valid (xtbl_sarb_pending_valid),
     .xtbl_sarb_pending_extent(xtbl_sarb_pending_extent),
     .slice_sarb_set_hold     (slice_sarb_set_hold),
-    .slice_sarb_lock_full    (slice_sarb_lock_full),
+    .hport_sarb_lock_rows    (hport_sarb_lock_rows),
+    .slice_sarb_lock_busy    (slice_sarb_lock_busy),
     .sarb_slice_valid        (sarb_slice_valid),
     .sarb_slice_req          (sarb_slice_req),
     .slice_sarb_ready        (slice_sarb_ready),

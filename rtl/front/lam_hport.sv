@@ -26,7 +26,7 @@ module lam_hport
     output lam_host_req_t [NUM_SLICES-1:0] hport_sarb_req,
     output logic [NUM_SLICES-1:0][EXTENT_W-1:0] hport_sarb_extent,
     output logic [NUM_SLICES-1:0][SET_FIELD_W-1:0] hport_sarb_set,
-    output logic [NUM_SLICES-1:0][LOCK_SET_W-1:0] hport_sarb_lock_set,
+    output lam_lock_rows_t [NUM_SLICES-1:0] hport_sarb_lock_rows,
     output logic [NUM_SLICES-1:0] hport_sarb_shared,  // a grant takes a shared entry
     output logic [NUM_SLICES-1:0] hport_sarb_release,  // a shared entry is returned
     input logic [NUM_SLICES-1:0] sarb_hport_grant,
@@ -44,7 +44,7 @@ module lam_hport
   localparam int unsigned USE_W = $clog2(CAP + 1);
   localparam logic [USE_W-1:0] USE_RESERVE = USE_W'(RESERVE);
   localparam logic [USE_W-1:0] USE_CAP = USE_W'(CAP);
-  localparam int unsigned ROUTE_W = EXTENT_W + SET_FIELD_W + LOCK_SET_W;
+  localparam int unsigned ROUTE_W = EXTENT_W + SET_FIELD_W + $bits(lam_lock_rows_t);
   localparam int unsigned SET_LSB = LINE_OFFSET_W + 1;
 
   // Rank of a status when the two halves of a FLUSH are joined. Intake
@@ -119,7 +119,7 @@ module lam_hport
   assign ingress_route = {
     ingress_q.addr[EXTENT_LSB+:EXTENT_W],
     ingress_q.addr[SET_LSB+:SET_FIELD_W],
-    lock_set_of(ingress_q.addr[LINE_OFFSET_W+:LINE_ADDR_W])
+    lock_rows_of(ingress_q.addr[LINE_OFFSET_W+:LINE_ADDR_W])
   };
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_queue
@@ -138,7 +138,7 @@ module lam_hport
         .in_data  (ingress_route),
         .out_valid(route_out_valid[slice]),
         .out_ready(sarb_hport_grant[slice]),
-        .out_data ({hport_sarb_extent[slice], hport_sarb_set[slice], hport_sarb_lock_set[slice]}),
+        .out_data ({hport_sarb_extent[slice], hport_sarb_set[slice], hport_sarb_lock_rows[slice]}),
         .count    (route_count[slice])
     );
 

@@ -14,25 +14,25 @@ module lam_sarb
     input logic rst_n,
 
     // HOST PORTS
-    input  logic          [HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_valid,
-    input  lam_host_req_t [HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_req,
-    input  logic          [HOSTS-1:0][NUM_SLICES-1:0][   EXTENT_W-1:0] hport_sarb_extent,
-    input  logic          [HOSTS-1:0][NUM_SLICES-1:0][SET_FIELD_W-1:0] hport_sarb_set,
-    input  logic          [HOSTS-1:0][NUM_SLICES-1:0][ LOCK_SET_W-1:0] hport_sarb_lock_set,
-    input  logic          [HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_shared,
-    input  logic          [HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_release,
-    output logic          [HOSTS-1:0][NUM_SLICES-1:0]                  sarb_hport_grant,
+    input  logic           [HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_valid,
+    input  lam_host_req_t  [HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_req,
+    input  logic           [HOSTS-1:0][NUM_SLICES-1:0][   EXTENT_W-1:0] hport_sarb_extent,
+    input  logic           [HOSTS-1:0][NUM_SLICES-1:0][SET_FIELD_W-1:0] hport_sarb_set,
+    input  lam_lock_rows_t [HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_lock_rows,
+    input  logic           [HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_shared,
+    input  logic           [HOSTS-1:0][NUM_SLICES-1:0]                  hport_sarb_release,
+    output logic           [HOSTS-1:0][NUM_SLICES-1:0]                  sarb_hport_grant,
 
     // EXTENT UPDATE
     input logic                xtbl_sarb_pending_valid,
     input logic [EXTENT_W-1:0] xtbl_sarb_pending_extent,
 
     // SLICES
-    input  logic           [NUM_SLICES-1:0][         31:0] slice_sarb_set_hold,
-    input  logic           [NUM_SLICES-1:0][LOCK_SETS-1:0] slice_sarb_lock_full,
-    output logic           [NUM_SLICES-1:0]                sarb_slice_valid,
-    output lam_slice_req_t [NUM_SLICES-1:0]                sarb_slice_req,
-    input  logic           [NUM_SLICES-1:0]                slice_sarb_ready
+    input  logic           [NUM_SLICES-1:0][            31:0] slice_sarb_set_hold,
+    input  logic           [NUM_SLICES-1:0][LOCK_ENTRIES-1:0] slice_sarb_lock_busy,
+    output logic           [NUM_SLICES-1:0]                   sarb_slice_valid,
+    output lam_slice_req_t [NUM_SLICES-1:0]                   sarb_slice_req,
+    input  logic           [NUM_SLICES-1:0]                   slice_sarb_ready
 );
 
   localparam int unsigned CACHE_SETS = LAM_CACHE_LINES / CACHE_WAYS;
@@ -72,13 +72,14 @@ module lam_sarb
 
     // ELIGIBILITY
     // A head is held while its extent has an update pending, while its cache
-    // set is held by the slice, while the slice flags its lock set as nearly
-    // full, and while it needs a shared entry and none is free.
+    // set is held by the slice, while every lock candidate of its line is
+    // busy, and while it needs a shared entry and none is free.
     assign pool_empty = (pool_q[slice] == '0);
 
     for (genvar host = 0; host < HOSTS; host++) begin : gen_host
       logic                   extent_held;
       logic                   set_held;
+      logic [  LOCK_WAYS-1:0] lock_way_busy;
       logic                   lock_full;
       logic [SET_FIELD_W-1:0] set_index;
       logic [   EXTENT_W-1:0] extent;
@@ -92,7 +93,14 @@ module lam_sarb
       assign extent = hport_sarb_extent[host][slice];
       assign extent_held = xtbl_sarb_pending_valid && (extent == xtbl_sarb_pending_extent);
       assign set_held = slice_sarb_set_hold[slice][set_index];
-      assign lock_full = slice_sarb_lock_full[slice][hport_sarb_lock_set[host][slice]];
+
+      // candidates busy in the occupancy map
+      for (genvar way = 0; way < LOCK_WAYS; way++) begin : gen_way
+        assign lock_way_busy[way] = slice_sarb_lock_busy[slice][
+            LOCK_IDX_W'(hport_sarb_lock_rows[host][slice][way]*LOCK_WAYS+way)];
+      end
+
+      assign lock_full = &lock_way_busy;
 
       assign eligible[host] = hport_sarb_valid[host][slice] && !extent_held && !set_held && !lock_full
           && !(hport_sarb_shared[host][slice] && pool_empty);

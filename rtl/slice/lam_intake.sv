@@ -28,14 +28,14 @@ module lam_intake
     output lam_payload_t                  intake_rbuf_payload,
 
     // lock table, intake 2
-    output logic                        intake_lock_valid,
-    output logic      [LINE_ADDR_W-1:0] intake_lock_line,
-    output logic      [ LOCK_SET_W-1:0] intake_lock_set,
-    output logic      [ RBUF_IDX_W-1:0] intake_lock_rbuf,
-    output lam_kind_t                   intake_lock_kind,
-    input  logic                        lock_intake_stall,
-    input  logic                        lock_intake_owner,
-    input  logic      [ LOCK_IDX_W-1:0] lock_intake_lock,
+    output logic                             intake_lock_valid,
+    output logic           [LINE_ADDR_W-1:0] intake_lock_line,
+    output lam_lock_rows_t                   intake_lock_rows,
+    output logic           [ RBUF_IDX_W-1:0] intake_lock_rbuf,
+    output lam_kind_t                        intake_lock_kind,
+    input  logic                             lock_intake_stall,
+    input  logic                             lock_intake_owner,
+    input  logic           [ LOCK_IDX_W-1:0] lock_intake_lock,
 
     // tag lookup, intake 3
     output logic                          intake_tag_valid,
@@ -78,7 +78,7 @@ module lam_intake
     logic [ADDR_W-1:0]      addr;
     lam_kind_t              kind;
     logic [LINE_ADDR_W-1:0] line;
-    logic [LOCK_SET_W-1:0]  lock_set;
+    lam_lock_rows_t         lock_rows;
     logic                   decode_err;
     logic                   request_err;
     logic                   atomic;
@@ -191,7 +191,7 @@ module lam_intake
     incoming.addr = req.addr;
     incoming.kind = kind_of(req.op, req.etype, req.poison, req.mask);
     incoming.line = req.addr[POOL_ADDR_W-1:LINE_OFFSET_W];
-    incoming.lock_set = lock_set_of(incoming.line);
+    incoming.lock_rows = lock_rows_of(incoming.line);
     incoming.decode_err = (req.addr[ADDR_W-1:POOL_ADDR_W] != '0);
     incoming.request_err = request_err;
     incoming.atomic = fetching || posted;
@@ -226,9 +226,10 @@ module lam_intake
   end
 
   // INTAKE 2
-  // A request that finds its lock set full waits here, and one request taken
-  // in behind it waits in the skid register. The extent entry arrives in the
-  // cycle after the lookup and is captured if the request is still waiting.
+  // A request that finds every lock candidate busy waits here, and one
+  // request taken in behind it waits in the skid register. The extent entry
+  // arrives in the cycle after the lookup and is captured if the request is
+  // still waiting.
   logic i2_valid_q;
   intake_req_t i2_q;
   logic skid_valid_q;
@@ -260,7 +261,7 @@ module lam_intake
 
   assign intake_lock_valid = i2_valid_q && (i2_status == ST_OK) && !i2_q.flush;
   assign intake_lock_line = i2_q.line;
-  assign intake_lock_set = i2_q.lock_set;
+  assign intake_lock_rows = i2_q.lock_rows;
   assign intake_lock_rbuf = i2_q.rbuf;
   assign intake_lock_kind = i2_q.kind;
 

@@ -5,7 +5,7 @@ package lam_lcache_pkg;
 
   // SIZES
   localparam int unsigned CACHE_IDX_W = 8;  // entry index field, sized for 256 lines
-  localparam int unsigned LOCK_SET_W = $clog2(LOCK_SETS);
+  localparam int unsigned LOCK_ROW_W = 4;  // a GF(16) element
   localparam int unsigned LOCK_WAY_W = $clog2(LOCK_WAYS);
   localparam int unsigned CACHE_WAY_W = $clog2(CACHE_WAYS);
   localparam int unsigned CACHE_SET_W = CACHE_IDX_W - CACHE_WAY_W;  // set index field
@@ -242,13 +242,48 @@ package lam_lcache_pkg;
     endcase
   endfunction
 
-  function automatic logic [LOCK_SET_W-1:0] lock_set_of(logic [LINE_ADDR_W-1:0] line);
-    logic [LOCK_SET_W-1:0] fold;
-    fold = '0;
-    for (int unsigned bit_index = 1; bit_index < LINE_ADDR_W; bit_index++) begin
-      fold[(bit_index-1)%LOCK_SET_W] ^= line[bit_index];
+  // LOCK ROW HASH
+  // Way w takes the 4-bit chunks of PA[40:7], the last one zero-extended,
+  // multiplies chunk k by alpha^(w*k mod 15) in GF(16) with x^4 + x + 1, and
+  // XORs the products. Way 0 is the plain XOR fold. Every product is a fixed
+  // XOR network, so the rows are XOR only.
+  localparam int unsigned LOCK_CHUNKS = (LINE_ADDR_W - 1 + LOCK_ROW_W - 1) / LOCK_ROW_W;
+  localparam int unsigned GF16_ORDER = 15;
+
+  typedef logic [LOCK_WAYS-1:0][LOCK_ROW_W-1:0] lam_lock_rows_t;
+
+  function automatic logic [LOCK_ROW_W-1:0] gf16_times_alpha(logic [LOCK_ROW_W-1:0] value);
+    return {value[2:0], 1'b0} ^ (value[3] ? 4'b0011 : 4'b0000);
+  endfunction
+
+  function automatic logic [LOCK_ROW_W-1:0] gf16_times_alpha_power(logic [LOCK_ROW_W-1:0] value,
+                                                                   int unsigned power);
+    logic [LOCK_ROW_W-1:0] product;
+    product = value;
+    for (int unsigned step = 0; step < GF16_ORDER; step++) begin
+      if (step < power) begin
+        product = gf16_times_alpha(product);
+      end
     end
-    return fold;
+    return product;
+  endfunction
+
+  function automatic lam_lock_rows_t lock_rows_of(logic [LINE_ADDR_W-1:0] line);
+    lam_lock_rows_t rows;
+    logic [LOCK_ROW_W-1:0] chunk;
+    rows = '0;
+    for (int unsigned chunk_index = 0; chunk_index < LOCK_CHUNKS; chunk_index++) begin
+      chunk = '0;
+      for (int unsigned bit_index = 0; bit_index < LOCK_ROW_W; bit_index++) begin
+        if (1 + LOCK_ROW_W * chunk_index + bit_index < LINE_ADDR_W) begin
+          chunk[bit_index] = line[1+LOCK_ROW_W*chunk_index+bit_index];
+        end
+      end
+      for (int unsigned way = 0; way < LOCK_WAYS; way++) begin
+        rows[way] ^= gf16_times_alpha_power(chunk, (way * chunk_index) % GF16_ORDER);
+      end
+    end
+    return rows;
   endfunction
 
 endpackage

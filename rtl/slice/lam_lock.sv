@@ -3,24 +3,24 @@ module lam_lock
   import lam_pkg::*;
   import lam_lcache_pkg::*;
 #(
-    parameter int unsigned SETS = LOCK_SETS,
+    parameter int unsigned ROWS = LOCK_ROWS,
     parameter int unsigned WAYS = LOCK_WAYS
 ) (
     input logic clk,
     input logic rst_n,
 
     // intake 2
-    input  logic                        intake_lock_valid,
-    input  logic      [LINE_ADDR_W-1:0] intake_lock_line,
-    input  logic      [ LOCK_SET_W-1:0] intake_lock_set,
-    input  logic      [ RBUF_IDX_W-1:0] intake_lock_rbuf,
-    input  lam_kind_t                   intake_lock_kind,
-    output logic                        lock_intake_stall,
-    output logic                        lock_intake_owner,
-    output logic      [ LOCK_IDX_W-1:0] lock_intake_lock,
+    input  logic                                        intake_lock_valid,
+    input  logic      [LINE_ADDR_W-1:0]                 intake_lock_line,
+    input  logic      [       WAYS-1:0][LOCK_ROW_W-1:0] intake_lock_rows,
+    input  logic      [ RBUF_IDX_W-1:0]                 intake_lock_rbuf,
+    input  lam_kind_t                                   intake_lock_kind,
+    output logic                                        lock_intake_stall,
+    output logic                                        lock_intake_owner,
+    output logic      [ LOCK_IDX_W-1:0]                 lock_intake_lock,
 
-    // lock sets with at most one free way
-    output logic [SETS-1:0] lock_sarb_set_full,
+    // occupancy map, one cycle old
+    output logic [ROWS*WAYS-1:0] lock_sarb_busy,
 
     // cache entry of the line
     input logic                   intake_lock_hint_valid,
@@ -61,7 +61,13 @@ module lam_lock
     input  lam_link_t [           1:0]                 rbuf_lock_next
 );
 
-  localparam int unsigned ENTRIES = SETS * WAYS;
+  localparam int unsigned ENTRIES = ROWS * WAYS;
+
+  // PARAMETER CHECK
+  if (ROWS > 2 ** LOCK_ROW_W || ENTRIES > 2 ** LOCK_IDX_W || WAYS > 2 ** LOCK_WAY_W)
+  begin : gen_size_check
+    $error("lam_lock has more rows, ways or entries than its index fields hold");
+  end
 
   // ENTRIES
   // An entry lives while its line has an owner or a waiter. next holds the
@@ -110,8 +116,11 @@ module lam_lock
   assign release_free = release_valid && !next_valid_q[release_lock];
 
   // INTAKE 2: MATCH, ALLOCATE OR APPEND
-  // An entry freed by the release queue in this cycle counts as free, so a
-  // request to its line allocates again rather than joining a dead entry.
+  // Entry row * WAYS + w is the candidate of way w at that row. At most
+  // one candidate holds the line. An entry freed by the release queue in
+  // this cycle counts as free, so a request to its line allocates again
+  // rather than joining a dead entry.
+  logic [WAYS-1:0][LOCK_IDX_W-1:0] candidate;
   logic [WAYS-1:0] way_valid;
   logic [WAYS-1:0] way_match;
   logic [LOCK_WAY_W-1:0] match_way;
@@ -124,10 +133,10 @@ module lam_lock
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      logic [LOCK_IDX_W-1:0] lock_index;
-      lock_index = LOCK_IDX_W'(intake_lock_set * WAYS + way);
-      way_valid[way] = valid_q[lock_index] && !(release_free && (release_lock == lock_index));
-      way_match[way] = way_valid[way] && (line_q[lock_index] == intake_lock_line);
+      candidate[way] = LOCK_IDX_W'(intake_lock_rows[way] * WAYS + way);
+      way_valid[way] = valid_q[candidate[way]]
+          && !(release_free && (release_lock == candidate[way]));
+      way_match[way] = way_valid[way] && (line_q[candidate[way]] == intake_lock_line);
     end
     match_way = '0;
     free_way  = '0;
@@ -146,22 +155,19 @@ module lam_lock
   assign intake_append = intake_lock_valid && (way_match != '0);
   assign intake_alloc = intake_lock_valid && (way_match == '0) && any_free;
   assign intake_way = intake_append ? match_way : free_way;
-  assign intake_lock = LOCK_IDX_W'(intake_lock_set * WAYS + intake_way);
+  assign intake_lock = candidate[intake_way];
 
   assign lock_intake_stall = intake_lock_valid && (way_match == '0) && !any_free;
 
-  // FULL SETS
-  // The arbiter holds requests to a flagged set, so that one request waiting
-  // for a way does not stall intake for the lines of every other set. A set
-  // is flagged while at most one way is free, because the flag lags a cycle
-  // and a few requests are already between the arbiter and intake 2.
+  // OCCUPANCY MAP
+  // The arbiter holds a request while every candidate of its line is busy
+  // in this copy of the valid bits. It lags a cycle, and the few requests
+  // between the arbiter and intake 2 can still take the last free candidate.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_sarb_set_full <= '0;
+      lock_sarb_busy <= '0;
     end else begin
-      for (int set = 0; set < SETS; set++) begin
-        lock_sarb_set_full[set] <= ($countones(valid_q[set*WAYS+:WAYS]) >= WAYS - 1);
-      end
+      lock_sarb_busy <= valid_q;
     end
   end
 

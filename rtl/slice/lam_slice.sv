@@ -14,11 +14,11 @@ module lam_slice
     input logic rst_n,
 
     // slice arbiter
-    input  logic                           sarb_slice_valid,
-    input  lam_slice_req_t                 sarb_slice_req,
-    output logic                           slice_sarb_ready,
-    output logic           [         31:0] slice_sarb_set_hold,
-    output logic           [LOCK_SETS-1:0] slice_sarb_lock_full,
+    input  logic                              sarb_slice_valid,
+    input  lam_slice_req_t                    sarb_slice_req,
+    output logic                              slice_sarb_ready,
+    output logic           [            31:0] slice_sarb_set_hold,
+    output logic           [LOCK_ENTRIES-1:0] slice_sarb_lock_busy,
 
     // extent table
     output logic                       slice_xtbl_lookup_valid,
@@ -95,7 +95,7 @@ module lam_slice
   // INTAKE
   logic                                               intake_lock_valid;
   logic            [LINE_ADDR_W-1:0]                  intake_lock_line;
-  logic            [ LOCK_SET_W-1:0]                  intake_lock_set;
+  lam_lock_rows_t                                     intake_lock_rows;
   logic            [ RBUF_IDX_W-1:0]                  intake_lock_rbuf;
   lam_kind_t                                          intake_lock_kind;
   logic                                               lock_intake_stall;
@@ -288,7 +288,7 @@ module lam_slice
       .intake_rbuf_payload     (intake_rbuf_payload),
       .intake_lock_valid       (intake_lock_valid),
       .intake_lock_line        (intake_lock_line),
-      .intake_lock_set         (intake_lock_set),
+      .intake_lock_rows        (intake_lock_rows),
       .intake_lock_rbuf        (intake_lock_rbuf),
       .intake_lock_kind        (intake_lock_kind),
       .lock_intake_stall       (lock_intake_stall),
@@ -365,13 +365,13 @@ module lam_slice
       .rst_n                   (rst_n),
       .intake_lock_valid       (intake_lock_valid),
       .intake_lock_line        (intake_lock_line),
-      .intake_lock_set         (intake_lock_set),
+      .intake_lock_rows        (intake_lock_rows),
       .intake_lock_rbuf        (intake_lock_rbuf),
       .intake_lock_kind        (intake_lock_kind),
       .lock_intake_stall       (lock_intake_stall),
       .lock_intake_owner       (lock_intake_owner),
       .lock_intake_lock        (lock_intake_lock),
-      .lock_sarb_set_full      (slice_sarb_lock_full),
+      .lock_sarb_busy          (slice_sarb_lock_busy),
       .intake_lock_hint_valid  (intake_lock_hint_valid),
       .intake_lock_hint_lock   (intake_lock_hint_lock),
       .intake_lock_hint_entry  (intake_lock_hint_entry),
