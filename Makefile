@@ -67,7 +67,7 @@ model:
 # in PASS: a proof by induction, a bounded check to its full depth, or every
 # cover reached.
 FORMAL_TASKS := \
-  lam_lock:prove_two_sets lam_lock:prove_one_set lam_lock:cover_two_sets lam_lock:cover_one_set \
+  lam_lock:prove_skewed lam_lock:prove_one_row lam_lock:cover_skewed lam_lock:cover_one_row \
   lam_lock_mfifo:prove_two_ports lam_lock_mfifo:prove_four_ports lam_lock_mfifo:prove_free_list \
   lam_lock_mfifo:cover_two_ports lam_lock_mfifo:cover_four_ports lam_lock_mfifo:cover_free_list \
   lam_rbuf:prove lam_rbuf:cover \

@@ -19,14 +19,15 @@ module lam_hport_formal
 ) (
     input logic clk,
 
-    input logic                                 xtbl_ready,
-    input logic          [     HOSTS-1:0]       host_req_valid,
-    input lam_host_req_t [     HOSTS-1:0]       host_req,
-    input logic          [     HOSTS-1:0]       host_rsp_ready,
-    input logic                                 pending_valid,
-    input logic          [  EXTENT_W-1:0]       pending_extent,
-    input logic          [NUM_SLICES-1:0][31:0] set_hold,
-    input logic          [NUM_SLICES-1:0]       slice_ready,
+    input logic                                             xtbl_ready,
+    input logic          [     HOSTS-1:0]                   host_req_valid,
+    input lam_host_req_t [     HOSTS-1:0]                   host_req,
+    input logic          [     HOSTS-1:0]                   host_rsp_ready,
+    input logic                                             pending_valid,
+    input logic          [  EXTENT_W-1:0]                   pending_extent,
+    input logic          [NUM_SLICES-1:0][            31:0] set_hold,
+    input logic          [NUM_SLICES-1:0][LOCK_ENTRIES-1:0] lock_busy,
+    input logic          [NUM_SLICES-1:0]                   slice_ready,
 
     // slice responses and request-buffer frees
     input logic          [HOSTS-1:0][NUM_SLICES-1:0] rsp_valid,
@@ -44,42 +45,42 @@ module lam_hport_formal
   assign rst_n = started_q;
 
   // HOST PORTS AND ARBITER
-  logic           [     HOSTS-1:0]                                            host_req_ready;
-  logic           [     HOSTS-1:0]                                            host_rsp_valid;
-  lam_host_rsp_t  [     HOSTS-1:0]                                            host_rsp;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                            sarb_valid;
-  lam_host_req_t  [     HOSTS-1:0][NUM_SLICES-1:0]                            sarb_req;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0][  EXTENT_W-1:0]            sarb_extent;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0][           4:0]            sarb_set;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0][LOCK_SET_W-1:0]            sarb_lock_set;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                            sarb_shared;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                            sarb_release;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                            grant;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                            credit;
-  logic           [NUM_SLICES-1:0]                                            unused_slice_valid;
-  lam_slice_req_t [NUM_SLICES-1:0]                                            unused_slice_req;
+  logic           [     HOSTS-1:0]                                          host_req_ready;
+  logic           [     HOSTS-1:0]                                          host_rsp_valid;
+  lam_host_rsp_t  [     HOSTS-1:0]                                          host_rsp;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          sarb_valid;
+  lam_host_req_t  [     HOSTS-1:0][NUM_SLICES-1:0]                          sarb_req;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][EXTENT_W-1:0]            sarb_extent;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][         4:0]            sarb_set;
+  lam_lock_rows_t [     HOSTS-1:0][NUM_SLICES-1:0]                          sarb_lock_rows;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          sarb_shared;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          sarb_release;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          grant;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          credit;
+  logic           [NUM_SLICES-1:0]                                          unused_slice_valid;
+  lam_slice_req_t [NUM_SLICES-1:0]                                          unused_slice_req;
 
   // Internal state read by the properties
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0][     USE_W-1:0]            use_count;
-  logic           [     HOSTS-1:0][  NUM_TAGS-1:0]                            tag_busy;
-  logic           [     HOSTS-1:0]                                            ingress_valid;
-  lam_host_req_t  [     HOSTS-1:0]                                            ingress;
-  logic           [     HOSTS-1:0]                                            ingress_leave;
-  logic           [     HOSTS-1:0]                                            flush_active;
-  logic           [     HOSTS-1:0]                                            out_valid;
-  logic           [     HOSTS-1:0][     TAG_W-1:0]                            out_tag;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                            credit_pending;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0][           1:0]            queue_count;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                            queue_read;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                            queue_write;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0][           1:0][TAG_W-1:0] queue_tag;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0][           1:0]            queue_flush;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0][           1:0]            route_count;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0][           1:0]            rsp_count;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                            rsp_read;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                            rsp_write;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0][           1:0][TAG_W-1:0] rsp_tag;
-  logic           [NUM_SLICES-1:0][    POOL_W-1:0]                            pool;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][   USE_W-1:0]            use_count;
+  logic           [     HOSTS-1:0][  NUM_TAGS-1:0]                          tag_busy;
+  logic           [     HOSTS-1:0]                                          ingress_valid;
+  lam_host_req_t  [     HOSTS-1:0]                                          ingress;
+  logic           [     HOSTS-1:0]                                          ingress_leave;
+  logic           [     HOSTS-1:0]                                          flush_active;
+  logic           [     HOSTS-1:0]                                          out_valid;
+  logic           [     HOSTS-1:0][     TAG_W-1:0]                          out_tag;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          credit_pending;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][         1:0]            queue_count;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          queue_read;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          queue_write;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][         1:0][TAG_W-1:0] queue_tag;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][         1:0]            queue_flush;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][         1:0]            route_count;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][         1:0]            rsp_count;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          rsp_read;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          rsp_write;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][         1:0][TAG_W-1:0] rsp_tag;
+  logic           [NUM_SLICES-1:0][    POOL_W-1:0]                          pool;
 
   for (genvar host = 0; host < HOSTS; host++) begin : gen_host
     lam_hport #(
@@ -99,7 +100,7 @@ module lam_hport_formal
         .hport_sarb_req        (sarb_req[host]),
         .hport_sarb_extent     (sarb_extent[host]),
         .hport_sarb_set        (sarb_set[host]),
-        .hport_sarb_lock_set   (sarb_lock_set[host]),
+        .hport_sarb_lock_rows  (sarb_lock_rows[host]),
         .hport_sarb_shared     (sarb_shared[host]),
         .hport_sarb_release    (sarb_release[host]),
         .sarb_hport_grant      (grant[host]),
@@ -152,14 +153,14 @@ module lam_hport_formal
       .hport_sarb_req          (sarb_req),
       .hport_sarb_extent       (sarb_extent),
       .hport_sarb_set          (sarb_set),
-      .hport_sarb_lock_set     (sarb_lock_set),
+      .hport_sarb_lock_rows    (sarb_lock_rows),
       .hport_sarb_shared       (sarb_shared),
       .hport_sarb_release      (sarb_release),
       .sarb_hport_grant        (grant),
       .xtbl_sarb_pending_valid (pending_valid),
       .xtbl_sarb_pending_extent(pending_extent),
       .slice_sarb_set_hold     (set_hold),
-      .slice_sarb_lock_full    (lock_full),
+      .slice_sarb_lock_busy    (lock_busy),
       .sarb_slice_valid        (unused_slice_valid),
       .sarb_slice_req          (unused_slice_req),
       .slice_sarb_ready        (slice_ready)

@@ -1,8 +1,8 @@
 [tasks]
-prove_two_sets prove two_sets
-prove_one_set prove one_set
-cover_two_sets cover two_sets
-cover_one_set cover one_set
+prove_skewed prove skewed
+prove_one_row prove one_row
+cover_skewed cover skewed
+cover_one_row cover one_row
 
 [options]
 prove: mode prove
@@ -15,8 +15,8 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-two_sets: read_slang --top lam_lock_formal -G SETS=2 -G WAYS=2 lam_pkg.sv lam_lcache_pkg.sv lam_lock_mfifo.sv lam_lock.sv lam_lock_formal.sv
-one_set: read_slang --top lam_lock_formal -G SETS=1 -G WAYS=4 lam_pkg.sv lam_lcache_pkg.sv lam_lock_mfifo.sv lam_lock.sv lam_lock_formal.sv
+skewed: read_slang --top lam_lock_formal -G ROWS=2 -G WAYS=2 lam_pkg.sv lam_lcache_pkg.sv lam_lock_mfifo.sv lam_lock.sv lam_lock_formal.sv
+one_row: read_slang --top lam_lock_formal -G ROWS=1 -G WAYS=4 lam_pkg.sv lam_lcache_pkg.sv lam_lock_mfifo.sv lam_lock.sv lam_lock_formal.sv
 prep -top lam_lock_formal
 
 [files]

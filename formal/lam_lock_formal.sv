@@ -3,13 +3,13 @@ module lam_lock_formal
   import lam_pkg::*;
   import lam_lcache_pkg::*;
 #(
-    parameter int unsigned SETS = 2,
+    parameter int unsigned ROWS = 2,
     parameter int unsigned WAYS = 2,
     parameter int unsigned LINES = 8,
     parameter int unsigned SLOTS = 2,  // request-buffer entries per host
-    parameter int unsigned RELEASE_BOUND = SETS * WAYS - 1,  // cycles an entry goes unowned
+    parameter int unsigned RELEASE_BOUND = ROWS * WAYS - 1,  // cycles an entry goes unowned
 
-    localparam int unsigned ENTRIES = SETS * WAYS,
+    localparam int unsigned ENTRIES = ROWS * WAYS,
     localparam int unsigned ENTRY_W = $clog2(ENTRIES),
     localparam int unsigned LINE_NUM_W = $clog2(LINES),
     localparam int unsigned HOSTS = 2,
@@ -75,7 +75,7 @@ module lam_lock_formal
 
   // LOCK TABLE
   logic [ID_W-1:0] request_id;
-  logic [LOCK_SET_W-1:0] request_set;
+  logic [WAYS-1:0][LOCK_ROW_W-1:0] request_rows;
   logic lock_intake_stall;
   logic lock_intake_owner;
   logic [LOCK_IDX_W-1:0] lock_intake_lock;
@@ -87,33 +87,55 @@ module lam_lock_formal
   logic [CACHE_IDX_W-1:0] unused_unpin_entry;
   logic [LINE_ADDR_W-1:0] unused_issue_line;
   logic [LINE_ADDR_W-1:0] unused_miss_line;
+  logic [ENTRIES-1:0] lock_busy;
+  logic [ENTRIES-1:0] valid_past_q;
 
-  // Sets and ways are powers of two. The line's low bits pick its set.
-  function automatic logic [LINE_NUM_W-1:0] set_of_line(logic [LINE_NUM_W-1:0] line);
-    return line & LINE_NUM_W'(SETS - 1);
+  // Rows and ways are powers of two, and entry row * WAYS + w is the
+  // candidate of way w at that row. Way 0 takes its row from the line's low
+  // bits and way w > 0 XORs in the line shifted right by w, so two lines that
+  // share a row in one way can have different rows in another.
+  function automatic logic [LINE_NUM_W-1:0] row_of_line(logic [LINE_NUM_W-1:0] line, int way);
+    logic [LINE_NUM_W-1:0] mixed;
+    mixed = (way == 0) ? line : (line ^ (line >> way));
+    return mixed & LINE_NUM_W'(ROWS - 1);
   endfunction
 
-  function automatic logic [LINE_NUM_W-1:0] set_of_entry(logic [ENTRY_W-1:0] lock);
+  function automatic logic [LINE_NUM_W-1:0] row_of_entry(logic [ENTRY_W-1:0] lock);
     return LINE_NUM_W'(lock >> $clog2(WAYS));
   endfunction
 
-  assign request_id  = {request_host, request_slot};
-  assign request_set = LOCK_SET_W'(set_of_line(request_line));
+  function automatic int way_of_entry(logic [ENTRY_W-1:0] lock);
+    return int'(lock) % WAYS;
+  endfunction
+
+  // An entry is a candidate of a line when it sits at the line's row in its own way.
+  function automatic logic is_candidate(logic [ENTRY_W-1:0] lock, logic [LINE_NUM_W-1:0] line);
+    return row_of_entry(lock) == row_of_line(line, way_of_entry(lock));
+  endfunction
+
+  assign request_id = {request_host, request_slot};
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      request_rows[way] = LOCK_ROW_W'(row_of_line(request_line, way));
+    end
+  end
 
   lam_lock #(
-      .SETS(SETS),
+      .ROWS(ROWS),
       .WAYS(WAYS)
   ) dut (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .intake_lock_valid       (request_valid),
       .intake_lock_line        (LINE_ADDR_W'(request_line)),
-      .intake_lock_set         (request_set),
+      .intake_lock_rows        (request_rows),
       .intake_lock_rbuf        (RBUF_IDX_W'(request_id)),
       .intake_lock_kind        (request_kind),
       .lock_intake_stall       (lock_intake_stall),
       .lock_intake_owner       (lock_intake_owner),
       .lock_intake_lock        (lock_intake_lock),
+      .lock_sarb_busy          (lock_busy),
       .intake_lock_hint_valid  (hint_valid),
       .intake_lock_hint_lock   (LOCK_IDX_W'(hint_lock)),
       .intake_lock_hint_entry  (hint_entry),
@@ -208,7 +230,7 @@ module lam_lock_formal
   end
 
   // ENVIRONMENT
-  // Intake 2 presents a request with the set of its line. A request-buffer
+  // Intake 2 presents a request with the rows of its line. A request-buffer
   // entry is not presented again while it waits in a list. A final slot or
   // write response comes only from an owner granted in an earlier cycle,
   // once per owner.
@@ -244,13 +266,24 @@ module lam_lock_formal
         assert (!granted[free_lock]);
       end
 
-      // allocation only for a line without a live entry, into a free entry
-      // of its set
+      // allocation only for a line without a live entry, into the free
+      // candidate of the lowest-numbered way
       if (allocate) begin
         assert (line_match == '0);
         assert (lock_intake_lock < LOCK_IDX_W'(ENTRIES));
         assert (!held[request_lock]);
-        assert (set_of_entry(request_lock) == set_of_line(request_line));
+        assert (is_candidate(request_lock, request_line));
+        for (int lock = 0; lock < ENTRIES; lock++) begin
+          if (is_candidate(
+                  ENTRY_W'(lock), request_line
+              ) && (way_of_entry(
+                  ENTRY_W'(lock)
+              ) < way_of_entry(
+                  request_lock
+              ))) begin
+            assert (held[lock]);
+          end
+        end
       end
 
       // append never lost: into the live entry of its line
@@ -259,16 +292,19 @@ module lam_lock_formal
         assert (line_match[request_lock]);
       end
 
-      // stall only on a full set
+      // stall only while every candidate holds another line
       if (request_valid && lock_intake_stall) begin
         for (int lock = 0; lock < ENTRIES; lock++) begin
-          if ((set_of_entry(ENTRY_W'(lock)) == set_of_line(request_line)) && held[lock]) begin
+          if (is_candidate(ENTRY_W'(lock), request_line) && held[lock]) begin
             busy++;
           end
         end
         assert (busy == WAYS);
         assert (line_match == '0);
       end
+
+      // occupancy map: the valid bits of the cycle before
+      assert (lock_busy == valid_past_q);
 
       // grants: the oldest waiter of the entry, never twice, one owner
       for (int port = 0; port < 2; port++) begin
@@ -338,6 +374,17 @@ module lam_lock_formal
       cover (allocate && free && (entry_line_q[free_lock] == request_line));
       cover (waiters_q[0] == COUNT_W'(IDS));
       cover (ownerless_q[0] == WAIT_W'(RELEASE_BOUND));
+      cover (allocate && (way_of_entry(request_lock) == WAYS - 1));
+    end
+  end
+
+  // A stall while an entry that is no candidate of the line is free shows
+  // the rows of the ways apart.
+  if (ROWS > 1) begin : gen_skew_cover
+    always_comb begin
+      if (rst_n) begin
+        cover (request_valid && lock_intake_stall && (held != '1));
+      end
     end
   end
 
@@ -416,7 +463,7 @@ module lam_lock_formal
       for (int lock = 0; lock < ENTRIES; lock++) begin
         assert (dut.valid_q[lock] == live_q[lock]);
         if (live_q[lock]) begin
-          assert (set_of_entry(ENTRY_W'(lock)) == set_of_line(entry_line_q[lock]));
+          assert (is_candidate(ENTRY_W'(lock), entry_line_q[lock]));
           assert (dut.line_q[lock] == LINE_ADDR_W'(entry_line_q[lock]));
           assert (dut.next_valid_q[lock] == (waiters_q[lock] != '0));
         end
@@ -503,6 +550,7 @@ module lam_lock_formal
   end
 
   always_ff @(posedge clk) begin
+    valid_past_q <= rst_n ? dut.valid_q : '0;
     if (!rst_n) begin
       live_q <= '0;
       owned_q <= '0;
