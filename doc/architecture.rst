@@ -14,7 +14,7 @@ specification. This note records how we build it.
 
 .. code-block:: text
 
-   lam_sarb ──> Intake 1..3 ──> lam_lock (lock sets, waiter lists, ready FIFO)
+   lam_sarb ──> Intake 1..3 ──> lam_lock (lock entries, waiter lists, ready FIFO)
                   │   │                      │
             lam_xtbl  lam_rbuf               ▼
                                D0 issue <── read returns, writebacks, lam_flush
@@ -41,8 +41,8 @@ Units
    * - lam_sarb
      - 1
      - One age-weighted round-robin arbiter over the eight ports per slice,
-       the shared request-buffer pool count, and the holds for held cache sets
-       and a pending extent
+       the shared request-buffer pool count, and the holds for held cache sets,
+       busy lock candidates and a pending extent
    * - lam_xtbl
      - 1
      - 8,192 extents of a host mask and an atomics enable, one RAM copy per
@@ -57,8 +57,8 @@ Units
        waiter next pointers and the request payload RAM
    * - lam_lock
      - 2
-     - 128 lock entries in 16 sets of 8 ways, per-line waiter lists, the
-       ready FIFO and miss selection
+     - 128 lock entries in 8 skewed ways of 16 rows, per-line waiter lists,
+       the ready FIFO and miss selection
    * - lam_lcache
      - 2
      - 256 entries of 128 bytes in 32 sets of 8 ways, tags and states in
@@ -103,7 +103,7 @@ The table below lists what passes between units.
        Arbitrate register, against slice_sarb_ready
    * - lam_slice to lam_sarb
      - slice_sarb_set_hold, one bit per cache set, and
-       slice_sarb_lock_full, one bit per lock set
+       slice_sarb_lock_busy, one bit per lock entry
    * - lam_xtbl to lam_sarb
      - The pending extent of an update in progress
    * - lam_slice and lam_xtbl
@@ -166,9 +166,10 @@ Addresses
    * - Cache tag
      - PA[40:12], or PA[40:10]
      - Held in flops next to the state
-   * - Lock set
-     - XOR fold of PA[40:7] to 4 bits
-     - 16 sets. The hash spreads strided lines over the sets
+   * - Lock rows
+     - Eight hashes of PA[40:7] to 4 bits
+     - One row in each of the 8 ways. Way 0 is the XOR fold, and the
+       others weight the 4-bit chunks differently (see below)
    * - Element
      - PA[5:0]
      - Element offset of a fetching atomic. Ignored for READ, WRITE and
@@ -200,11 +201,11 @@ the 16-cycle target, and no stage may be added to it.
    * - 2
      - Intake 1
      - Request-buffer entry popped from the free list, payload written,
-       extent lookup presented, lock set read
+       extent lookup presented, lock rows hashed
    * - 3
      - Intake 2
-     - Extent and request checks. Lock match, then allocate (owner) or
-       append (waiter). Tag set read
+     - Extent and request checks. Lock candidates read and matched, then
+       allocate (owner) or append (waiter). Tag set read
    * - 4
      - Intake 3
      - Tag compare and state. The owner becomes ready (hit), miss-pending or
@@ -278,18 +279,41 @@ state and the head waiter's next pointer. A new owner therefore issues
 without a second tag lookup, and the handoff needs no list read in the issue
 cycle. Cache entries of locked lines are pinned, which keeps the hint valid.
 
-The lock set is read in Intake 1 and written in Intake 2. Intake 2 bypasses
-its allocate, append or free by line address to the request behind it in
-Intake 1, and it also sees a free made by D0 in the same cycle. Two requests
-to one line cannot both allocate, and no append is lost when requests to a
-line arrive in consecutive cycles. A full lock set holds the
-slice's intake until a way frees, and each such cycle is counted. To keep one
-full set from stalling the lines of every other set, each slice also sends the
-arbiter a registered flag per lock set with at most one free way, and the host port
-keeps the lock set of each queued request next to its extent and cache set.
-The arbiter grants no request whose lock set is flagged. The free way left
-over serves the few requests granted before the flag rose, so intake rarely
-waits.
+The table is skewed-associative. It has 8 ways of 16 rows, and each way
+indexes its row with its own hash of the line, so a line has one candidate
+entry in each way. The specification gives the hashes. Way 0 is the XOR fold of the
+release 1.0 lock set, and way w multiplies the k-th 4-bit chunk of the line
+by alpha^(w*k mod 15) in GF(16) before the fold. Every product by a constant
+is a fixed XOR network, so each row is an XOR tree of at most 22 line bits.
+Lines that collide in one way rarely collide in another, and lines that
+differ only in two neighbouring chunks share a row in at most one way.
+
+Intake 1 computes the 8 rows, and Intake 2 reads the 8 candidates, matches
+the line and allocates or appends in the same cycle. A request that follows
+another in the next cycle therefore sees its allocate, append or free
+exactly, and Intake 2 also sees a free made by the release queue in the same
+cycle. Two requests to one line cannot both allocate, and no append is lost
+when requests to a line arrive in consecutive cycles. A new line takes the
+candidate of the lowest-numbered free way. When all 8 candidates hold other
+lines, the request holds the slice's intake until one frees, and each such
+cycle is counted.
+
+To keep such a wait rare, the slice sends the arbiter a registered copy of
+its 128 valid bits, and the host port keeps the 8 rows of each queued request
+in its narrow route copy, next to its extent and cache set. The port computes
+the rows where it computed the lock set, from its ingress register. The
+arbiter picks the 8 candidate bits of each head from the map and holds the
+head while all of them are set. The map is one cycle old and a few requests
+are between the arbiter and Intake 2, so one of them can still take the last
+free candidate. READ misses to random lines at 150 ns keep about 70 of 128
+entries live. If the ways were busy independently, all 8 candidates of a
+random line would then be busy for (70/128)^8, about 0.8% of lines, and
+filling the low ways first only lowers that (an estimate).
+
+The hold adds an XOR level to the hash and an 8-input AND after the row
+multiplexers, against the release 1.0 flag select. The rows reach the arbiter
+from the queue's flops or, for a request that falls through an empty queue,
+from the hash of the ingress register.
 
 Ownership passes when the owner issues its final data-pipeline slot. The
 next waiter becomes the owner in that cycle. Because the pipeline is in order

@@ -763,9 +763,9 @@ others. A head is not granted while any of these holds:
   shared pool is empty.
 - Its extent has an update pending (see Registers).
 - Its cache set is held (see Cache replacement).
-- Its lock set is flagged as nearly full (below).
+- None of its line's lock candidates is free (below).
 - The slice has stopped intake. It does so while a request waits at intake
-  for a lock way, for one cycle for each READ miss answered with an error,
+  for a lock entry, for one cycle for each READ miss answered with an error,
   in a cycle in which an extent RAM copy is written, and while its
   queue of intake-error slots is nearly full.
 
@@ -775,15 +775,39 @@ backpressured does not stop requests already queued for the other slice. A
 host that stops taking responses fills only its entries and throttles
 only itself: other hosts keep their reserve and the remaining shared entries.
 
-Each slice orders requests through a lock table of 128 entries in 16 sets of
-8 ways. An entry lives while its line has an owner or a waiter. Bit i of a
-line's lock set is the XOR of PA[7+i+4k] over every k with 7+i+4k at most 40.
-A request to a line without an entry needs a free way in its set. The slice
-arbiter holds a host's queued request while the request's lock set has at
-most one free way, so that the requests already granted can still be taken
-in. A request that finds no free way when it reaches intake stops the slice's
-intake until a way frees, and each such cycle is counted in ``lock_full``.
-A held request holds the requests of its host to that slice behind it.
+Each slice orders requests through a lock table of 128 entries in 8 ways of
+16 rows. An entry lives while its line has an owner or a waiter. Way w (0 to
+7) indexes its row with its own hash H_w of the line, so a line has exactly
+one candidate entry in each way, 8 candidates in all.
+
+The hash takes the line bits PA[40:7] (34 bits) in nine chunks,
+c_k = PA[7+4k+3:7+4k] for k = 0 to 7 and c_8 = {2'b00, PA[40:39]}, and gives
+
+.. code-block:: text
+
+    H_w = XOR over k = 0..8 of ( c_k * alpha^((w*k) mod 15) )
+
+The products are in GF(2^4) with the polynomial x^4 + x + 1 and alpha = x
+(4'b0010). Multiplying by alpha shifts left by one and XORs in 4'b0011 when
+the bit shifted out of bit 3 was 1. H_0 is therefore the plain XOR fold, in
+which bit i is the XOR of PA[7+i+4k] over every k with 7+i+4k at most 40. Two
+lines that differ only inside two neighbouring chunks share a row in at most
+one way.
+
+A request matches the valid candidate entry that holds its line, and at most
+one can. Without a match it allocates the candidate of the lowest-numbered way
+whose candidate is free. An entry freed in the same cycle counts as free. If
+none of the 8 candidates is free, the request waits at intake and stops the
+slice's intake until one frees, and each such cycle is counted in
+``lock_full``.
+
+The slice arbiter holds a host's queued request only while none of its 8
+candidates is free in an occupancy map of the 128 entries, which is one cycle
+old. Requests already past the arbiter can still take the last free
+candidate, so intake can still wait, though rarely. Each half of a FLUSH is
+held in the same way by the candidates of its own address. A held request
+holds the requests of its host to that slice behind it. Lock entry numbers
+are not visible at the ports.
 
 Cache replacement
 -----------------
@@ -1165,7 +1189,7 @@ i    Counter              Counts
 8    ``fold``             ``TR_FOLD`` records and fold-and-writeback slots,
                           also those that find a double-bit ECC error and
                           make no fold
-9    ``lock_full``        Cycles in which intake waits for a lock way
+9    ``lock_full``        Cycles in which intake waits for a lock entry
 10   ``set_hold``         Cache set holds raised (see Cache replacement)
 11   ``ecc_corr``         Slots that found single-bit ECC errors only
 12   ``ecc_uncorr``       Slots that found a double-bit ECC error
@@ -1211,7 +1235,7 @@ exact. An error updates its counter, IRQ_STATUS, its ERR_LOG record and
    * - ``decode_err``, ``access_err``, ``request_err``, classes 0 to 2
      - Intake
      - Fourth cycle after intake, one cycle later for each cycle from intake
-       on in which intake waits for a lock way
+       on in which intake waits for a lock entry
    * - ``lock_full``
      - A cycle in which intake waits
      - Third cycle after it
