@@ -226,10 +226,9 @@ module lam_intake
   end
 
   // INTAKE 2
-  // A request that finds every lock candidate busy waits here, and one
-  // request taken in behind it waits in the skid register. The extent entry
-  // arrives in the cycle after the lookup and is captured if the request is
-  // still waiting.
+  // A request whose lock candidates are all busy waits here, and one request
+  // taken in behind it waits in the skid register. The extent entry arrives
+  // in the cycle after the lookup and is captured if it is still waiting.
   logic i2_valid_q;
   intake_req_t i2_q;
   logic skid_valid_q;
