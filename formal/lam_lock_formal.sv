@@ -195,6 +195,7 @@ module lam_lock_formal
   logic [ENTRIES-1:0] freed;
   logic [ENTRIES-1:0] held;  // live after this cycle's free
   logic [ENTRIES-1:0] line_match;
+  logic [ENTRIES-1:0] lower_way;  // in a way below the request's entry
 
   assign allocate = request_valid && lock_intake_owner;
   assign append = request_valid && !lock_intake_stall && !lock_intake_owner;
@@ -226,6 +227,7 @@ module lam_lock_formal
     held = live_q & ~freed;
     for (int lock = 0; lock < ENTRIES; lock++) begin
       line_match[lock] = held[lock] && (entry_line_q[lock] == request_line);
+      lower_way[lock]  = way_of_entry(ENTRY_W'(lock)) < way_of_entry(request_lock);
     end
   end
 
@@ -274,13 +276,7 @@ module lam_lock_formal
         assert (!held[request_lock]);
         assert (is_candidate(request_lock, request_line));
         for (int lock = 0; lock < ENTRIES; lock++) begin
-          if (is_candidate(
-                  ENTRY_W'(lock), request_line
-              ) && (way_of_entry(
-                  ENTRY_W'(lock)
-              ) < way_of_entry(
-                  request_lock
-              ))) begin
+          if (lower_way[lock] && is_candidate(ENTRY_W'(lock), request_line)) begin
             assert (held[lock]);
           end
         end
