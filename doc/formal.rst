@@ -15,7 +15,7 @@ Lock table
 ----------
 
 We prove the lock table (``lam_lock``) at four entries, the size at which its
-collisions are easiest to reach: a full set, a free and a new allocation of
+collisions are easiest to reach: all candidates of a line busy, a free and a new allocation of
 one line in the same cycle, a handoff in the cycle a waiter is appended, and
 grants from both handoff ports at once. The same properties
 are written as concurrent assertions in ``lam_lock_chk``, which is bound into
@@ -25,23 +25,28 @@ size of 128 entries.
 Harness
 ~~~~~~~
 
-``formal/lam_lock_formal.sv`` instantiates ``lam_lock`` through its ``SETS``
-and ``WAYS`` parameters, which default to the package's 16 sets of 8 ways.
-Two shapes are proved:
+``formal/lam_lock_formal.sv`` instantiates ``lam_lock`` through its ``ROWS``
+and ``WAYS`` parameters, which default to the package's 8 ways of 16 rows.
+The harness presents the line's row in each way, as Intake 2 does, from its
+own small row functions. Way 0 takes the line's low bits, and way w above 0
+XORs in the line shifted right by w, so two lines that share a row in one way
+can sit in different rows of another and the skew is exercised. Two shapes
+are proved:
 
 .. list-table::
    :header-rows: 1
 
    * - Task
-     - Sets x ways
+     - Ways x rows
      - Lines
-     - Set full when
-   * - ``two_sets``
+     - All candidates busy when
+   * - ``skewed``
      - 2 x 2
-     - 8, four per set
-     - a third line of a set arrives
-   * - ``one_set``
-     - 1 x 4
+     - 8, four per row in each way
+     - both candidates of a line hold other lines, which can leave the
+       other two entries free
+   * - ``one_row``
+     - 4 x 1
      - 8
      - a fifth line arrives
 
@@ -102,9 +107,17 @@ Properties
      - An entry without an owner is freed or handed over within 3 cycles.
        The bound is reached.
      - ``release_bound_a``, with 128 cycles
-   * - No stall while a way is free
-     - The intake stalls only while every way of the set holds another line.
-     - ``stall_set_full_a``
+   * - Placement
+     - A live entry sits at a candidate of its line. An allocation takes the
+       free candidate of the lowest-numbered way.
+     - ``hashed_row_a``, ``alloc_lowest_free_way_a``
+   * - No stall while a candidate is free
+     - The intake stalls only while every candidate of the line holds another
+       line.
+     - ``stall_all_candidates_busy_a``
+   * - Occupancy map
+     - The map sent to the arbiter is the valid bits of the cycle before.
+     - ``occupancy_map_a``
 
 In simulation each waiter takes its entry's append count as a ticket, and a
 grant must serve the ticket equal to the entry's served count. That one check
@@ -114,7 +127,7 @@ The proof is by induction over one step, so it holds at every depth. To make
 the properties inductive, the harness also asserts how the lock table holds
 the shadow state:
 
-* Each live entry's valid bit, line, set and successor flag.
+* Each live entry's valid bit, line, place at a candidate and successor flag.
 * The head copy, the tail and the request-buffer links along each waiter list.
 * The release queue, which holds each ownerless entry exactly once, at a
   position that keeps it within the cycle bound.
@@ -127,8 +140,10 @@ Assumptions
 Each assumption is something the slice guarantees:
 
 * Reset is held in the first cycle.
-* Intake 2 presents the line's lock set, which at these sizes is taken from
-  the low bits of the line.
+* Intake 2 presents the line's row in each way, which at these sizes comes
+  from the harness's row functions. In simulation ``intake_rows_a`` checks
+  the rows against a second form of the hash (Horner's rule with a general
+  GF(16) multiply).
 * A request-buffer entry is not presented while it waits in a list. The
   request buffer frees an entry only after its response, which comes after
   the request has owned its line.
@@ -145,12 +160,14 @@ Method
 
 The prove tasks use k-induction over one step (smtbmc with Bitwuzla), so the
 properties hold at every depth. The cover tasks search to 12 cycles (smtbmc
-with Yices). The cover cases are a stall on a full set, a handoff at D0 in
+with Yices). The cover cases are a stall with every candidate busy, a handoff at D0 in
 the cycle a waiter is appended behind the successor, a release-queue handoff
 with two waiters, grants on both ports, two final slots in one cycle, an
 allocation into the entry freed in that cycle, an allocation of the line that
-entry held, all four requests waiting on one entry, and an entry without an
-owner for the full three cycles.
+entry held, all four requests waiting on one entry, an entry without an
+owner for the full three cycles, and an allocation into the last way. The
+``skewed`` shape also covers a stall while an entry that is no candidate of
+the line is free.
 
 With the lock-table assertions bound, ``make test`` on the default build
 (seed 1) passed all 59 tests.
@@ -158,7 +175,11 @@ With the lock-table assertions bound, ``make test`` on the default build
 We checked the harness with deliberate test faults, each one line changed in
 a copy of ``lam_lock`` that is not part of the repository. Every fault that
 changes behaviour fails the proof, and a bounded search finds a trace for
-each of them.
+each of them. These runs were made on the set-associative table of release
+1.0. On the skewed table the first and the last fault were made again and run
+against ``prove_skewed`` only, with the results given in the table. They fail
+in the induction step, and no trace from reset was searched for. The other
+four were not run again.
 
 .. list-table:: Deliberate test faults
    :header-rows: 1
@@ -168,7 +189,7 @@ each of them.
      - Proof
      - Test ``waiters``
    * - A free in the same cycle is not seen by the way match
-     - Fails (append lost)
+     - Fails (append lost). Skewed: fails (stall with a candidate free)
      - Fails, ``append_live_entry_a``
    * - The successor is always taken to be the tail
      - Fails (waiter list)
@@ -183,7 +204,8 @@ each of them.
      - Fails (waiter list)
      - Passes
    * - The free way is searched from the other end
-     - Proved, no change in behaviour
+     - Proved, no change in behaviour. Skewed: fails (lowest free way),
+       since the specification now fixes the order
      - Not run
 
 The fifth fault writes a link at the owner's request-buffer entry. It is
@@ -193,8 +215,9 @@ does, but the harness lets an owner's entry be reused and so rejects it.
 What is not proved
 ~~~~~~~~~~~~~~~~~~
 
-* Sizes. The proof covers four entries, four request-buffer entries and eight
-  lines. At 128 entries and 256 request-buffer entries only the simulation
+* Sizes and the hash. The proof covers four entries, four request-buffer
+  entries and eight lines, with the harness's row functions in place of the
+  package's hash. At 128 entries and 256 request-buffer entries only the simulation
   assertions check these properties, on the traffic the tests make. With four
   request-buffer entries per host the induction step did not finish in 15
   minutes, so the proof stays at two.
@@ -203,8 +226,8 @@ What is not proved
   not proved at that size.
 * Owner progress. That an owner issues its final slot depends on the issue
   stage, the miss queue and memory, so waiter progress is stated in handoffs,
-  not cycles. Nor is it proved that a stalled request proceeds once a way
-  frees.
+  not cycles. Nor is it proved that a stalled request proceeds once a
+  candidate frees.
 * The route's ``cached`` and ``entry`` fields, the tag unpin and the line
   lookups.
 * The request buffer. Its links are a model in the harness, not ``lam_rbuf``.
@@ -540,26 +563,26 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
      - Method and result
      - Wall time
      - Process time
-   * - ``lam_lock`` ``prove_two_sets``
-     - Lock table, 2 sets x 2 ways
+   * - ``lam_lock`` ``prove_skewed``
+     - Lock table, 2 ways x 2 rows
      - Induction, k = 1
-     - 128 s
-     - 25 s
-   * - ``lam_lock`` ``prove_one_set``
-     - Lock table, 1 set x 4 ways
+     - 156 s
+     - 26 s
+   * - ``lam_lock`` ``prove_one_row``
+     - Lock table, 4 ways x 1 row
      - Induction, k = 1
-     - 119 s
-     - 24 s
-   * - ``lam_lock`` ``cover_two_sets``
-     - Lock table, 2 sets x 2 ways
-     - Cover, 9 of 9 within 12 cycles
-     - 16 s
-     - 4 s
-   * - ``lam_lock`` ``cover_one_set``
-     - Lock table, 1 set x 4 ways
-     - Cover, 9 of 9 within 12 cycles
-     - 17 s
-     - 4 s
+     - 159 s
+     - 26 s
+   * - ``lam_lock`` ``cover_skewed``
+     - Lock table, 2 ways x 2 rows
+     - Cover, 11 of 11 within 12 cycles
+     - 19 s
+     - 5 s
+   * - ``lam_lock`` ``cover_one_row``
+     - Lock table, 4 ways x 1 row
+     - Cover, 10 of 10 within 12 cycles
+     - 19 s
+     - 5 s
    * - ``lam_lock_mfifo`` ``prove_two_ports``
      - FIFO, depth 8, 2 ports
      - Induction, k = 1
@@ -603,23 +626,23 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
    * - ``lam_hport`` ``prove_tags``
      - 2 host ports, cap 3, reserve 1, 4 entries
      - Induction, k = 1
+     - 433 s
      - 82 s
-     - 79 s
    * - ``lam_hport`` ``prove_flush``
      - 2 host ports, cap 4, reserve 2, 6 entries
      - Induction, k = 1
+     - 70 s
      - 15 s
-     - 12 s
    * - ``lam_hport`` ``cover_tags``
      - 2 host ports, cap 3, reserve 1, 4 entries
      - Cover, 7 of 7 within 16 cycles
-     - 207 s
-     - 102 s
+     - 338 s
+     - 103 s
    * - ``lam_hport`` ``cover_flush``
      - 2 host ports, cap 4, reserve 2, 6 entries
      - Cover, 8 of 8 within 16 cycles
-     - 56 s
-     - 42 s
+     - 181 s
+     - 59 s
    * - ``lam_mreq_wr`` ``prove``
      - Write slots, 4 slots, 2 reserved
      - Induction, k = 1
@@ -639,10 +662,13 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
 The times are from one run of ``make formal`` on the shared 8-core machine
 while other jobs kept its load between 15 and 45, so the wall times are
 several times what an idle machine gives. The whole run took 21 minutes of
-wall time and 7.9 minutes of processor time, one task at a time. The six rows
-of ``lam_rbuf`` and ``lam_hport`` are from a later run of those tasks alone,
-two at a time, after the host ports began to count an entry until its free. Tools were
-Yosys 0.69, SBY 0.68, Bitwuzla 0.8.2 and Yices 2.7.0.
+wall time and 7.9 minutes of processor time, one task at a time. The two
+rows of ``lam_rbuf`` are from a later run of those tasks alone, two at a time,
+after the host ports began to count an entry until its free. The eight rows
+of ``lam_lock`` and ``lam_hport`` are from runs of those tasks alone with sby,
+two at a time beside simulations on a machine at a load near 30, after the
+lock table became skewed-associative. Tools were Yosys 0.69, SBY 0.68,
+Bitwuzla 0.8.2 and Yices 2.7.0.
 
 With the new assertions bound, ``make test`` on the default build (seed 1)
 passed 63 of 64 runs. ``lock_set_full`` failed, and it fails in the same way
