@@ -3,7 +3,7 @@ module lam_hport
   import lam_pkg::*;
   import lam_lcache_pkg::*;
 #(
-    parameter  int unsigned QUEUE_DEPTH = 2,
+    parameter  int unsigned QUEUE_DEPTH = 8,
     parameter  int unsigned CAP         = HOST_CAP,
     parameter  int unsigned RESERVE     = HOST_RESERVE,
     localparam int unsigned SET_FIELD_W = 5
@@ -142,6 +142,9 @@ module lam_hport
         .count    (route_count[slice])
     );
 
+    // The payload queue stays in flops although it is above the RAM threshold.
+    // Eight words use a quarter of the smallest macro, and a synchronous read
+    // would need a head register and a bypass to keep the fall-through.
     lam_fifo #(
         .WIDTH       ($bits(lam_host_req_t)),
         .DEPTH       (QUEUE_DEPTH),
