@@ -2,7 +2,7 @@
 module lam_hport_chk
   import lam_pkg::*;
 #(
-    parameter int unsigned QUEUE_DEPTH = 2,
+    parameter int unsigned QUEUE_DEPTH = 8,
     parameter int unsigned CAP = HOST_CAP,
     parameter int unsigned RESERVE = HOST_RESERVE,
     localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1),
@@ -68,6 +68,11 @@ module lam_hport_chk
 
   ingress_held_a :
   assert property (ingress_valid_q && !ingress_leave |=> ingress_valid_q && $stable(ingress_q));
+
+  // A request leaves for its own slice whatever the other queue holds.
+  leave_with_room_a :
+  assert property (ingress_valid_q && (ingress_q.op != OP_FLUSH) && !tag_busy_q[ingress_q.tag]
+      && (int'(queue_count[ingress_q.addr[SLICE_BIT]]) < QUEUE_DEPTH) |-> ingress_leave);
 
   deliver_busy_tag_a :
   assert property (host_rsp_valid && host_rsp_ready |-> tag_busy_q[host_rsp.tag]);
