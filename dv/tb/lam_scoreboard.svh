@@ -86,9 +86,9 @@ class lam_scoreboard;
   lam_txn outstanding[NUM_HOSTS][$];
   longint unsigned accept_count[NUM_HOSTS];
   // A host holds at most HOST_CAP entries of a slice from grant to response.
-  // The port adds three requests ahead of the grant and three responses
+  // The port adds nine requests ahead of the grant and three responses
   // behind the slice, which the ports see as accepted and unanswered.
-  localparam int unsigned PortHeld = 6;
+  localparam int unsigned PortHeld = 12;
   localparam int unsigned HostOpenLimit = HOST_CAP + PortHeld;
   int unsigned in_use[NUM_HOSTS][NUM_SLICES];  // accepted, not yet answered
   int unsigned max_in_use[NUM_HOSTS][NUM_SLICES];

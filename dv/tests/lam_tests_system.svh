@@ -95,7 +95,7 @@ endclass
 // Hosts that stop taking responses fill only their own entries, and a host
 // with its reserve free still gets through while the shared entries are
 // taken. A stalled host reaches its cap of entries in a slice, and with the
-// port's queues ahead of the grant and behind the slice it has at most 102
+// port's queues ahead of the grant and behind the slice it has at most 108
 // requests accepted and unanswered there.
 class host_cap_test extends lam_test;
   virtual task run();
