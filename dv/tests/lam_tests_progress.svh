@@ -5,6 +5,7 @@
 class lam_progress_test extends lam_model_test;
   localparam int unsigned SlowCycles = 600;  // keeps the filling misses' locks
   localparam int unsigned HeldWays = LOCK_WAYS - 1;  // enough to flag a set
+  localparam int unsigned PortAhead = 9;  // a slice's port queue and the ingress register
 
   function void lock_set_lines(ref line_t lines[$], input int unsigned slice, int unsigned lock_set,
                                int unsigned count, int unsigned extent = 0);
@@ -52,10 +53,10 @@ class lam_progress_test extends lam_model_test;
 endclass
 
 // A host's head request waits at the arbiter for a nearly full lock set.
-// Its next request to that slice waits in the port's ingress register, and
-// its posted add to the other slice and its FLUSH wait behind that. Every
-// request must complete once the set drains, and at the FLUSH response
-// memory must hold both posted adds.
+// Its next requests to that slice fill the port's queue and then wait in the
+// ingress register, and its posted add to the other slice and its FLUSH wait
+// behind them. Every request must complete once the set drains, and at the
+// FLUSH response memory must hold both posted adds.
 class flush_behind_full_lock_set_test extends lam_progress_test;
   virtual task run();
     line_t held[$];
@@ -79,13 +80,13 @@ class flush_behind_full_lock_set_test extends lam_progress_test;
       wait_quiet();
 
       lock_set_lines(held, 0, lock_set, HeldWays);
-      lock_set_lines(later, 0, lock_set, HeldWays + 3);
+      lock_set_lines(later, 0, lock_set, HeldWays + PortAhead);
       fill_lock_set(held, 8'b1111_1110);
 
-      // the head and the request behind it go to the nearly full set
+      // the head and the requests behind it go to the nearly full set
       head = issue(0, read_req(later[HeldWays]));
       void'(issue(0, fetch_add_req(later[HeldWays + 1], 0, 1)));
-      void'(issue(0, read_req(later[HeldWays + 2])));
+      for (int i = 2; i < PortAhead; i++) void'(issue(0, read_req(later[HeldWays + i])));
       posted[0] = issue(0, fadd_req(reduced[0], ET_F32, 64'(F32_TWO), 8));
       posted[1] = issue(0, fadd_req(reduced[1], ET_F32, 64'(F32_TWO), 8));
       flush = issue(0, flush_req(reduced[0], 2 * LINE_BYTES));
@@ -113,9 +114,10 @@ class flush_behind_full_lock_set_test extends lam_progress_test;
 endclass
 
 // Host 0's granted misses fill a lock set in slice 1 and host 1's fill one
-// in slice 0. Each host then sends to the set that the other filled, with
-// requests to its own set's slice and a FLUSH queued behind. Neither host's
-// held head may wait on the other's held requests.
+// in slice 0. Each host then sends to the set that the other filled enough
+// requests to fill its port queue for that slice, with requests to its own
+// set's slice and a FLUSH queued behind. Neither host's held head may wait on
+// the other's held requests.
 class crossed_full_lock_sets_test extends lam_progress_test;
   virtual task run();
     line_t filled[NUM_SLICES][$];
@@ -128,7 +130,7 @@ class crossed_full_lock_sets_test extends lam_progress_test;
     set_latency(30);
     for (int s = 0; s < NUM_SLICES; s++) begin
       lock_set_lines(filled[s], s, 5 + 4 * s, HeldWays);
-      lock_set_lines(wanted[s], s, 5 + 4 * s, 3);
+      lock_set_lines(wanted[s], s, 5 + 4 * s, PortAhead);
     end
 
     // host 1 fills slice 0's set and host 0 fills slice 1's
