@@ -740,12 +740,12 @@ pool. An entry is taken when the slice arbiter grants the request and is freed
 when its response leaves the slice for the host port, and a FLUSH holds one in
 each slice. A READ miss answered with a read error keeps its entry until the
 later of its response and its poison rewrite's last write response, and the entry
-counts against the host's reserve, cap and the shared pool until then. The
-port holds up to three more requests of the host ahead of the grant (an
-ingress register and a queue of two per slice) and up to three responses
-behind the slice (a buffer of two per slice and the output register). A host
-that stops taking responses can therefore have up to 102 accepted and
-unanswered requests for one slice.
+counts against the host's reserve, cap and the shared pool until then. For
+each slice the port holds up to nine more requests of the host ahead of the
+grant (the ingress register and a queue of eight for that slice) and up to
+three responses behind the slice (a buffer of two for that slice and the
+output register). A host that stops taking responses can therefore have up to
+108 accepted and unanswered requests for one slice.
 
 ``host_req_ready[h]`` comes from flops and does not depend on the presented
 request. After the reset clear it is high while the port's ingress register
@@ -769,11 +769,17 @@ others. A head is not granted while any of these holds:
   in a cycle in which an extent RAM copy is written, and while its
   queue of intake-error slots is nearly full.
 
+A held head holds only the host's later requests to the same slice, which
+wait in that slice's queue while the host's requests to the other slice go
+on. Once the held slice's queue is full, the host's next request to that
+slice waits in the ingress register, and ``host_req_ready`` stays low for
+requests to either slice until the head is granted. The same applies while
+a slice is backpressured.
+
 No bound on the wait for ``host_req_ready`` is given, because every hold above
-lasts as long as the traffic that causes it. A slice that is
-backpressured does not stop requests already queued for the other slice. A
-host that stops taking responses fills only its entries and throttles
-only itself: other hosts keep their reserve and the remaining shared entries.
+lasts as long as the traffic that causes it. A host that stops taking
+responses fills only its entries and throttles only itself: other hosts keep
+their reserve and the remaining shared entries.
 
 Each slice orders requests through a lock table of 128 entries in 16 sets of
 8 ways. An entry lives while its line has an owner or a waiter. Bit i of a
