@@ -35,9 +35,9 @@ Units
      - Contents
    * - lam_hport
      - 8
-     - Ingress queue per slice, request-buffer use per slice, outstanding-tag
-       vector, FLUSH split and join, merge of both slices' responses into the
-       host output register
+     - Ingress register, queue of eight per slice, request-buffer use per
+       slice, outstanding-tag vector, FLUSH split and join, merge of both
+       slices' responses into the host output register
    * - lam_sarb
      - 1
      - One age-weighted round-robin arbiter over the eight ports per slice,
@@ -261,6 +261,17 @@ its reserve always finds a free entry.
 The slice sends a response only when it holds a credit for that host, and each
 slice starts with two credits per host. A host that stops taking responses
 therefore fills only its entries and throttles only itself.
+
+Behind its ingress register each port has a queue of eight requests per
+slice, and the arbiter sees only the heads. A head that the arbiter holds (at
+the cap, for a held cache set or a flagged lock set, or for a pending extent
+update) stops only its own queue. The ingress register goes on passing the
+host's requests to the other slice until the held queue is full, and only
+then does a request to the held slice wait in the ingress register and hold
+the host. Requests to different slices are to different lines, so the order
+of one host's requests to a line is kept. Eight entries cover a hold during
+which the host sends up to eight requests to the held slice, and a longer
+hold still stops the host.
 
 The port holds a request whose tag is still outstanding until that tag's
 response has been delivered. Requests behind it from the same host wait too.
@@ -828,6 +839,17 @@ macro counts below are those of the synthesized netlists.
 
 Tags, cache states, lock entries, request-buffer control fields and slot
 contexts are in flops.
+
+The 16 request queues of the host ports are in flops too, although each
+holds 8 requests of 645 bits (5,160 bits), above the threshold. In macros a
+queue would take 15 fakeregfile_32x46 and use a quarter of their words. That
+is about 1,530 µm² of macros against about 2,900 µm² of flops and muxes, but
+about 6,900 µm² with the placement halo that the slice layout gives its
+macros. The macro's synchronous read would also need a head register and a
+bypass to keep the one-cycle path from the ingress register to the arbiter.
+The flop figure is the difference between one port synthesized with queues
+of two and of eight (``make synth SYNTH_TOP=lam_hport``), halved for one
+queue and scaled to eight entries.
 
 Trace
 -----
