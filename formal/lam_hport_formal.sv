@@ -9,13 +9,16 @@ module lam_hport_formal
     parameter int unsigned ENTRIES = 6,  // request-buffer entries per slice
     parameter int unsigned TAGS = 8,  // tags the hosts use
     parameter bit TAG_MODEL = 1'b1,  // slices answer by tag, and no FLUSH is sent
+    parameter int unsigned QUEUE_DEPTH = 8,  // port queue per slice
 
     localparam int unsigned SHARED = ENTRIES - HOSTS * RESERVE,
     localparam int unsigned USE_W = $clog2(CAP + 1),
     localparam int unsigned POOL_W = $clog2(SHARED + 1),
     localparam int unsigned CREDIT_W = $clog2(RSP_CREDITS + 1),
     localparam int unsigned NUM_TAGS = 2 ** TAG_W,
-    localparam int unsigned QUEUE_DEPTH = 2
+    localparam int unsigned POINTER_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1,  // port queue
+    localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1),
+    localparam int unsigned SLOTS = 2 ** POINTER_W
 ) (
     input logic clk,
 
@@ -69,12 +72,12 @@ module lam_hport_formal
   logic           [     HOSTS-1:0]                                            out_valid;
   logic           [     HOSTS-1:0][     TAG_W-1:0]                            out_tag;
   logic           [     HOSTS-1:0][NUM_SLICES-1:0]                            credit_pending;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0][           1:0]            queue_count;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                            queue_read;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                            queue_write;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0][           1:0][TAG_W-1:0] queue_tag;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0][           1:0]            queue_flush;
-  logic           [     HOSTS-1:0][NUM_SLICES-1:0][           1:0]            route_count;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][   COUNT_W-1:0]            queue_count;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][ POINTER_W-1:0]            queue_read;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][ POINTER_W-1:0]            queue_write;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][     SLOTS-1:0][TAG_W-1:0] queue_tag;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][     SLOTS-1:0]            queue_flush;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0][   COUNT_W-1:0]            route_count;
   logic           [     HOSTS-1:0][NUM_SLICES-1:0][           1:0]            rsp_count;
   logic           [     HOSTS-1:0][NUM_SLICES-1:0]                            rsp_read;
   logic           [     HOSTS-1:0][NUM_SLICES-1:0]                            rsp_write;
@@ -83,8 +86,9 @@ module lam_hport_formal
 
   for (genvar host = 0; host < HOSTS; host++) begin : gen_host
     lam_hport #(
-        .CAP    (CAP),
-        .RESERVE(RESERVE)
+        .QUEUE_DEPTH(QUEUE_DEPTH),
+        .CAP        (CAP),
+        .RESERVE    (RESERVE)
     ) hport (
         .clk                   (clk),
         .rst_n                 (rst_n),
@@ -120,14 +124,18 @@ module lam_hport_formal
     assign credit_pending[host] = hport.credit_q;
 
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_slice
-      for (genvar slot = 0; slot < 2; slot++) begin : gen_slot
+      for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_queue_slot
         lam_host_req_t queued;
-        lam_host_rsp_t buffered;
 
         assign queued = hport.gen_queue[slice].queue.storage_q[slot];
-        assign buffered = hport.gen_rsp_buffer[slice].rsp_buffer.storage_q[slot];
         assign queue_tag[host][slice][slot] = queued.tag;
         assign queue_flush[host][slice][slot] = (queued.op == OP_FLUSH);
+      end
+
+      for (genvar slot = 0; slot < 2; slot++) begin : gen_rsp_slot
+        lam_host_rsp_t buffered;
+
+        assign buffered = hport.gen_rsp_buffer[slice].rsp_buffer.storage_q[slot];
         assign rsp_tag[host][slice][slot] = buffered.tag;
       end
 
@@ -276,6 +284,18 @@ module lam_hport_formal
   int unsigned slice_total;
   int unsigned above_reserve;
   int unsigned holders;
+  logic [HOSTS-1:0][NUM_SLICES-1:0][QUEUE_DEPTH-1:0][POINTER_W-1:0] queue_slot;
+
+  // Storage slot of each queue place, counted from the head. The queue
+  // wraps at its depth, which need not be a power of two.
+  for (genvar host = 0; host < HOSTS; host++) begin : gen_place_host
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_place_slice
+      for (genvar place = 0; place < QUEUE_DEPTH; place++) begin : gen_place
+        assign queue_slot[host][slice][place] = POINTER_W'(
+            (int'(queue_read[host][slice]) + place) % QUEUE_DEPTH);
+      end
+    end
+  end
 
   always_comb begin
     slice_total = 0;
@@ -327,8 +347,21 @@ module lam_hport_formal
                   + int'(credit_pending[host][slice]) == RSP_CREDITS);
           assert (queue_count[host][slice] == route_count[host][slice]);
           assert (int'(queue_count[host][slice]) <= QUEUE_DEPTH);
-          assert (queue_write[host][slice] == 1'(queue_read[host][slice] + queue_count[host][slice]));
+          assert (int'(queue_read[host][slice]) < QUEUE_DEPTH);
+          assert (int'(queue_write[host][slice])
+                  == (int'(queue_read[host][slice]) + int'(queue_count[host][slice])) % QUEUE_DEPTH);
           assert (rsp_write[host][slice] == 1'(rsp_read[host][slice] + rsp_count[host][slice]));
+        end
+      end
+
+      // room: a request other than a FLUSH leaves the ingress register once
+      // its tag is free and its own slice's queue has room, whatever the
+      // other slice's queue holds
+      for (int host = 0; host < HOSTS; host++) begin
+        if (ingress_valid[host] && ingress[host].op != OP_FLUSH
+            && !tag_busy[host][ingress[host].tag]
+            && int'(queue_count[host][ingress[host].addr[SLICE_BIT]]) < QUEUE_DEPTH) begin
+          assert (ingress_leave[host]);
         end
       end
 
@@ -367,10 +400,12 @@ module lam_hport_formal
           end
           for (int slice = 0; slice < NUM_SLICES; slice++) begin
             assert ((slice_tags_q[host][slice] >> TAGS) == '0);
-            for (int place = 0; place < 2; place++) begin
+            for (int place = 0; place < QUEUE_DEPTH; place++) begin
               if (place < int'(queue_count[host][slice])) begin
-                assert (int'(queue_tag[host][slice][1'(queue_read[host][slice]+1'(place))]) < TAGS);
+                assert (int'(queue_tag[host][slice][queue_slot[host][slice][place]]) < TAGS);
               end
+            end
+            for (int place = 0; place < 2; place++) begin
               if (place < int'(rsp_count[host][slice])) begin
                 assert (int'(rsp_tag[host][slice][1'(rsp_read[host][slice]+1'(place))]) < TAGS);
               end
@@ -380,12 +415,13 @@ module lam_hport_formal
             holders = int'(out_valid[host] && (out_tag[host] == TAG_W'(tag)));
             for (int slice = 0; slice < NUM_SLICES; slice++) begin
               holders += int'(slice_tags_q[host][slice][tag]);
-              for (int place = 0; place < 2; place++) begin
+              for (int place = 0; place < QUEUE_DEPTH; place++) begin
                 if (place < int'(queue_count[host][slice])
-                    && (queue_tag[host][slice][1'(queue_read[host][slice] + 1'(place))]
-                        == TAG_W'(tag))) begin
+                    && (queue_tag[host][slice][queue_slot[host][slice][place]] == TAG_W'(tag))) begin
                   holders++;
                 end
+              end
+              for (int place = 0; place < 2; place++) begin
                 if (place < int'(rsp_count[host][slice])
                     && (rsp_tag[host][slice][1'(rsp_read[host][slice] + 1'(place))]
                         == TAG_W'(tag))) begin
@@ -396,9 +432,9 @@ module lam_hport_formal
             assert (holders == int'(host_tags_q[host][tag]));
           end
           for (int slice = 0; slice < NUM_SLICES; slice++) begin
-            for (int place = 0; place < 2; place++) begin
+            for (int place = 0; place < QUEUE_DEPTH; place++) begin
               if (place < int'(queue_count[host][slice])) begin
-                assert (!queue_flush[host][slice][1'(queue_read[host][slice]+1'(place))]);
+                assert (!queue_flush[host][slice][queue_slot[host][slice][place]]);
               end
             end
           end
@@ -417,6 +453,7 @@ module lam_hport_formal
       cover (grant[0][0] && free[0][0] && sarb_release[0][0]);
       cover (free[0][0] && !rsp_valid[0][0] && grant[1][0]);
       cover (rsp_count[0][1] == 2'd2);
+      cover (int'(queue_count[0][0]) > 2 && grant[0][1]);
     end
   end
 
@@ -424,6 +461,7 @@ module lam_hport_formal
     always_comb begin
       if (rst_n) begin
         cover (flush_joined);
+        cover (int'(queue_count[0][0]) == QUEUE_DEPTH);
       end
     end
   end
