@@ -337,8 +337,9 @@ requests, the responses' contents, the extent, cache-set and lock-set holds,
 the slices' ready and the hosts' response ready are free.
 
 Two shapes are proved. As in the design, a host's cap is larger than its
-reserve and the caps of both hosts together exceed the request buffer. Unlike
-the design, one host at its cap holds the whole shared pool, so that an empty
+reserve, the caps of both hosts together exceed the request buffer, and each
+port has a queue of eight requests per slice (``QUEUE_DEPTH``). Unlike the
+design, one host at its cap holds the whole shared pool, so that an empty
 pool is reached with two hosts.
 
 .. list-table::
@@ -393,10 +394,16 @@ pool is reached with two hosts.
        response. A slice never holds two requests of a host with one tag, and
        the host receives responses only for outstanding tags.
      - ``tag_not_reused_a``, ``deliver_outstanding_a``, ``grant_tag_free_a``
+   * - Room
+     - A request other than a FLUSH leaves the ingress register as soon as
+       its tag is free and the queue of its own slice has room, whatever the
+       other slice's queue holds.
+     - ``leave_with_room_a``
 
 For the induction step the harness asserts that the response credits, the
 response buffers and the credit in flight add up to two per host and slice,
-that the two queues of a slice hold the same number of requests, and, in
+that the two queues of a slice hold the same number of requests, that each
+queue's write pointer is its read pointer plus its count, and, in
 ``tags``, that each outstanding tag is held in exactly one place: a queue, a
 slice, a response buffer or the output register.
 
@@ -406,6 +413,9 @@ the rule that a free without a response is for a kept entry as
 
 Not proved here:
 
+* A full queue with tags checked. The hosts of ``tags`` use four tags, so a
+  queue there never holds more than four requests. A full queue is reached
+  in ``flush``, whose hosts use eight tags (``cover_flush``).
 * The FLUSH tag rule. A FLUSH holds one tag for its two halves, and the
   ``tags`` shape sends none, so ``tag_count_a`` in simulation is the only
   check of it. The ``flush`` shape proves the cap and the reserve with FLUSH
@@ -601,25 +611,25 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
      - 5 s
      - 3 s
    * - ``lam_hport`` ``prove_tags``
-     - 2 host ports, cap 3, reserve 1, 4 entries
+     - 2 host ports, cap 3, reserve 1, 4 entries, queues of 8
      - Induction, k = 1
-     - 82 s
-     - 79 s
+     - 764 s
+     - 452 s
    * - ``lam_hport`` ``prove_flush``
-     - 2 host ports, cap 4, reserve 2, 6 entries
+     - 2 host ports, cap 4, reserve 2, 6 entries, queues of 8
      - Induction, k = 1
-     - 15 s
+     - 75 s
      - 12 s
    * - ``lam_hport`` ``cover_tags``
-     - 2 host ports, cap 3, reserve 1, 4 entries
-     - Cover, 7 of 7 within 16 cycles
-     - 207 s
+     - 2 host ports, cap 3, reserve 1, 4 entries, queues of 8
+     - Cover, 8 of 8 within 16 cycles
+     - 416 s
      - 102 s
    * - ``lam_hport`` ``cover_flush``
-     - 2 host ports, cap 4, reserve 2, 6 entries
-     - Cover, 8 of 8 within 16 cycles
-     - 56 s
-     - 42 s
+     - 2 host ports, cap 4, reserve 2, 6 entries, queues of 8
+     - Cover, 10 of 10 within 16 cycles
+     - 235 s
+     - 66 s
    * - ``lam_mreq_wr`` ``prove``
      - Write slots, 4 slots, 2 reserved
      - Induction, k = 1
@@ -639,9 +649,12 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
 The times are from one run of ``make formal`` on the shared 8-core machine
 while other jobs kept its load between 15 and 45, so the wall times are
 several times what an idle machine gives. The whole run took 21 minutes of
-wall time and 7.9 minutes of processor time, one task at a time. The six rows
-of ``lam_rbuf`` and ``lam_hport`` are from a later run of those tasks alone,
-two at a time, after the host ports began to count an entry until its free. Tools were
+wall time and 7.9 minutes of processor time, one task at a time. The two rows
+of ``lam_rbuf`` are from a later run of those tasks alone, two at a time,
+after the host ports began to count an entry until its free. The four rows of
+``lam_hport`` are from a run of those tasks alone, two at a time, after the
+port queues were deepened from two to eight, while the machine's load average
+was near 30. Tools were
 Yosys 0.69, SBY 0.68, Bitwuzla 0.8.2 and Yices 2.7.0.
 
 With the new assertions bound, ``make test`` on the default build (seed 1)
@@ -653,7 +666,9 @@ changed in a copy of the unit that is not part of the repository. Each fault
 fails its prove task in the induction step. We did not search for a trace
 from reset. The two ``lam_rbuf`` faults and the reserve fault of
 ``lam_hport`` were run again after the host ports began to count an entry
-until its free, and the others were not.
+until its free, and the others were not. The room fault of ``lam_hport`` was
+run with queues of eight, and the port's two other faults were not run again
+at that depth.
 
 .. list-table:: Deliberate test faults
    :header-rows: 1
@@ -681,6 +696,10 @@ until its free, and the others were not.
    * - ``lam_hport``
      - The busy-tag check at the ingress register is removed
      - ``prove_tags`` fails
+   * - ``lam_hport``
+     - A request to one slice also waits for room in the other slice's
+       queue
+     - ``prove_flush`` fails
    * - ``lam_mreq_wr``
      - A slot may issue while an older slot of its line is busy
      - ``prove`` fails
