@@ -21,5 +21,6 @@
 tb/lam_tb_if.sv
 tb/lam_tb_pkg.sv
 tests/lam_test_pkg.sv
+tb/lam_mon_issue.sv
 tb/lam_tb_chk.sv
 tb/tb.sv

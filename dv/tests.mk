@@ -41,6 +41,7 @@ DV_TESTS := \
   containment_meets_flush_early \
   hot_fp_line \
   target_mixed_issue \
+  target_d0_issue \
   reserved_write_slots \
   reserve_with_held_entries \
   line_states \

@@ -58,6 +58,7 @@ package lam_test_pkg;
       "target_accuracy": begin target_accuracy_test t = new(); return t; end
       "posted_stream": begin posted_stream_test t = new(); return t; end
       "target_mixed_issue": begin target_mixed_issue_test t = new(); return t; end
+      "target_d0_issue": begin target_d0_issue_test t = new(); return t; end
       "ecc_single_bit": begin ecc_single_bit_test t = new(); return t; end
       "ecc_double_bit": begin ecc_double_bit_test t = new(); return t; end
       "hits_back_to_back": begin hits_back_to_back_test t = new(); return t; end

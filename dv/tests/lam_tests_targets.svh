@@ -237,3 +237,143 @@ class target_mixed_issue_test extends lam_target_test;
     wait_quiet();
   endtask
 endclass
+
+// D0 cycles lost while an owner could issue. A cycle with a ready owner is
+// one in which some owner in the ready FIFO or the D0 wait line could issue
+// under the spacing rule and the write-slot limit (it has no four-stage
+// producer of its entry in D1 to D3, and a request write has a request
+// write slot). The cycle is lost if D0 issues no slot at all. Per slice,
+// hosts 0 to 2 post FADD.F32.P to three lines and read them now and then,
+// which folds them, host 3 sends WRITE misses against slow write responses
+// and a FLUSH over a range of Dirty and Accumulating lines every so often,
+// and hosts 4 to 7 send FETCH_ADD.I64 and READ to sixteen other cached
+// lines. The counts come from a monitor bound into the issue stage.
+class target_d0_issue_test extends lam_target_test;
+  localparam real LostLimit = 2.0;  // percent of the cycles with a ready owner
+  localparam int unsigned FpLines = 3;
+  localparam int unsigned OtherLines = 16;
+  localparam int unsigned WalkIndex = 5420;
+  localparam int unsigned WalkLines = 64;  // both slices, every set of one index
+  localparam int unsigned Requests = 600;  // per host, both slices
+  localparam int unsigned FlushEvery = 60;  // WRITE misses of host 3 between FLUSHes
+  localparam int unsigned SlowResponse = 300;
+  localparam int unsigned WriteHost = 3;
+
+  typedef struct {
+    longint unsigned owner;
+    longint unsigned lost;
+    longint unsigned write_wait;
+    longint unsigned write_blocked;
+    longint unsigned walk_fold;
+  } d0_counts_t;
+
+  line_t fp_lines[NUM_SLICES][FpLines];
+  line_t other_lines[NUM_SLICES][OtherLines];
+  int unsigned next_write[NUM_SLICES];
+  int unsigned writes[NUM_SLICES];
+
+  function d0_counts_t counts(int unsigned slice);
+    d0_counts_t result;
+`ifdef LAM_GATE_LEVEL
+    // A netlist has no issue stage to bind the monitor into.
+    $fatal(1, "target_d0_issue runs on the RTL only");
+`else
+    if (slice == 0) begin
+      result.owner = $root.tb.dut.gen_slice[0].slice_unit.u_issue.issue_mon.owner_cycles;
+      result.lost = $root.tb.dut.gen_slice[0].slice_unit.u_issue.issue_mon.lost_cycles;
+      result.write_wait = $root.tb.dut.gen_slice[0].slice_unit.u_issue.issue_mon.write_wait_cycles;
+      result.write_blocked = $root.tb.dut.gen_slice[0].slice_unit.u_issue.issue_mon.write_blocked_cycles;
+      result.walk_fold = $root.tb.dut.gen_slice[0].slice_unit.u_issue.issue_mon.walk_fold_cycles;
+    end else begin
+      result.owner = $root.tb.dut.gen_slice[1].slice_unit.u_issue.issue_mon.owner_cycles;
+      result.lost = $root.tb.dut.gen_slice[1].slice_unit.u_issue.issue_mon.lost_cycles;
+      result.write_wait = $root.tb.dut.gen_slice[1].slice_unit.u_issue.issue_mon.write_wait_cycles;
+      result.write_blocked = $root.tb.dut.gen_slice[1].slice_unit.u_issue.issue_mon.write_blocked_cycles;
+      result.walk_fold = $root.tb.dut.gen_slice[1].slice_unit.u_issue.issue_mon.walk_fold_cycles;
+    end
+`endif
+    return result;
+  endfunction
+
+  function lam_host_req_t contribution(line_t line);
+    logic [DATA_W-1:0] data;
+    for (int e = 0; e < LINE_BYTES / 4; e++)
+      data[32*e+:32] = {1'($urandom), 8'($urandom_range(135, 120)), 23'($urandom)};
+    return request(OP_FADD_P, ET_F32, addr_of(line), '1, data);
+  endfunction
+
+  function lam_host_req_t flush_req();
+    lam_host_req_t req = request(OP_FLUSH, ET_U64, addr_of(make_line(0, 0, WalkIndex)), '0, random_data());
+    req.data[63:0] = 64'(LINE_BYTES * WalkLines);
+    return req;
+  endfunction
+
+  // An uncached line, the lines of one slice spread evenly over the lock sets
+  function line_t write_line(int unsigned slice);
+    line_t line;
+    do begin
+      line = make_line(slice, next_write[slice] % 32, 16'h6000 + next_write[slice] / 32);
+      next_write[slice]++;
+    end while (lock_set_of(line) != writes[slice] % LOCK_SETS);
+    writes[slice]++;
+    return line;
+  endfunction
+
+  function lam_host_req_t fp_req(int unsigned host, int unsigned index, int unsigned slice);
+    line_t line = fp_lines[slice][(index + host) % FpLines];
+    return (index + host) % 4 == 3 ? read_req(line) : contribution(line);
+  endfunction
+
+  function lam_host_req_t other_req(int unsigned host, int unsigned index, int unsigned slice);
+    line_t line = other_lines[slice][(4 * index + host) % OtherLines];
+    if ((index + host) % 2) return read_req(line);
+    return fetch_add_req(line, (index + host) % 8, {$urandom, $urandom});
+  endfunction
+
+  virtual task run();
+    d0_counts_t first[NUM_SLICES];
+    start();
+
+    // FP lines and half the other lines in the walk range
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      foreach (fp_lines[s][l]) begin
+        fp_lines[s][l] = make_line(s, l, WalkIndex);
+        send(l, contribution(fp_lines[s][l]));
+      end
+      foreach (other_lines[s][l]) begin
+        other_lines[s][l] = l < OtherLines / 2 ? make_line(s, 8 + l, WalkIndex) : make_line(s, 8 + l, WalkIndex + 1);
+        send(4 + l % 4, fetch_add_req(other_lines[s][l]));
+      end
+    end
+    wait_quiet();
+
+    // MIXED STREAM
+    env.mem.write_extra_latency = SlowResponse;
+    foreach (first[s]) first[s] = counts(s);
+    for (int i = 0; i < Requests; i++) begin
+      int unsigned slice = i % NUM_SLICES;
+      int unsigned index = i / NUM_SLICES;
+      for (int h = 0; h < WriteHost; h++) send(h, fp_req(h, index, slice), 1);
+      if (i % FlushEvery == FlushEvery - 1) send(WriteHost, flush_req());
+      else send(WriteHost, write_req(write_line(slice), random_data()));
+      for (int h = WriteHost + 1; h < NUM_HOSTS; h++) send(h, other_req(h, index, slice), 2);
+    end
+    wait_quiet();
+    env.mem.write_extra_latency = 0;
+
+    foreach (first[s]) begin
+      d0_counts_t last = counts(s);
+      longint unsigned owner = last.owner - first[s].owner;
+      longint unsigned lost = last.lost - first[s].lost;
+      $display("d0_issue slice%0d: %0d cycles with a ready owner, %0d lost, %0d with a walk or fold slot ahead",
+               s, owner, lost, last.walk_fold - first[s].walk_fold);
+      $display("d0_issue slice%0d: %0d cycles with an owner waiting for a write slot only, %0d of them with no slot and no other owner",
+               s, last.write_blocked - first[s].write_blocked, last.write_wait - first[s].write_wait);
+      check(owner > 0, $sformatf("slice %0d: no cycle with a ready owner", s));
+      check(last.write_blocked > first[s].write_blocked,
+            $sformatf("slice %0d: no owner waited for a write slot", s));
+      report_target($sformatf("d0_lost_slice%0d", s), owner == 0 ? 100.0 : 100.0 * real'(lost) / real'(owner),
+                    "percent of the cycles with a ready owner lost", "<=", LostLimit);
+    end
+  endtask
+endclass
