@@ -4,7 +4,8 @@ module lam_mon_issue
   import lam_lcache_pkg::*;
 #(
     parameter int unsigned DEPTH = LOCK_ENTRIES,
-    parameter int unsigned WAIT_STAGES = 4
+    parameter int unsigned WAIT_STAGES = 4,
+    parameter int unsigned WRITE_W = 1
 ) (
     // Whole records come in, and only some of their fields are read.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -15,6 +16,11 @@ module lam_mon_issue
     input logic       [$bits(lam_ready_t)-1:0]     fifo_storage    [DEPTH],
     input logic       [     $clog2(DEPTH)-1:0]     fifo_read_ptr,
     input logic       [   $clog2(DEPTH+1)-1:0]     fifo_store_count,
+    input logic                                    write_head_valid,
+    input logic       [           WRITE_W-1:0]     write_head,
+    input logic       [           WRITE_W-1:0]     write_storage   [DEPTH],
+    input logic       [     $clog2(DEPTH)-1:0]     write_read_ptr,
+    input logic       [   $clog2(DEPTH+1)-1:0]     write_store_count,
     input logic       [       WAIT_STAGES-1:0]     wait_valid,
     input lam_ready_t [       WAIT_STAGES-1:0]     wait_owner,
     input logic       [                   2:0]     fp_valid,
@@ -52,6 +58,13 @@ module lam_mon_issue
     return needs_write(ready) && !wr_can_req && !(ready.poison_wb && rewrite_hold);
   endfunction
 
+  // A write queue entry is a request write with its poison rewrite flag on top.
+  function automatic lam_ready_t request_write(logic [WRITE_W-1:0] entry);
+    lam_ready_t ready = '0;
+    ready.poison_wb = entry[WRITE_W-1];
+    return ready;
+  endfunction
+
   // COUNTS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,6 +94,17 @@ module lam_mon_issue
         issuable |= clear(ready);
         write_waiting |= write_only(ready);
       end
+      if (write_head_valid) begin
+        waiting = 1'b1;
+        issuable |= clear(request_write(write_head));
+        write_waiting |= write_only(request_write(write_head));
+      end
+      for (int position = 0; position < int'(write_store_count); position++) begin
+        ready = request_write(write_storage[(int'(write_read_ptr) + position) % DEPTH]);
+        waiting = 1'b1;
+        issuable |= clear(ready);
+        write_waiting |= write_only(ready);
+      end
       for (int stage = 0; stage < WAIT_STAGES; stage++) begin
         if (wait_valid[stage]) begin
           waiting = 1'b1;
@@ -101,7 +125,8 @@ module lam_mon_issue
 endmodule
 
 bind lam_lcache_issue lam_mon_issue #(
-    .WAIT_STAGES(WAIT_STAGES)
+    .WAIT_STAGES(WAIT_STAGES),
+    .WRITE_W    ($bits(lam_write_wait_t))
 ) issue_mon (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -110,6 +135,11 @@ bind lam_lcache_issue lam_mon_issue #(
     .fifo_storage    (ready_fifo.storage_q),
     .fifo_read_ptr   (ready_fifo.read_ptr_q),
     .fifo_store_count(ready_fifo.store_count_q),
+    .write_head_valid (write_valid),
+    .write_head       (write_head),
+    .write_storage    (write_fifo.storage_q),
+    .write_read_ptr   (write_fifo.read_ptr_q),
+    .write_store_count(write_fifo.store_count_q),
     .wait_valid      (wait_valid_q),
     .wait_owner      (wait_q),
     .fp_valid        (pipe_issue_fp_valid),

@@ -85,14 +85,28 @@ module lam_lcache_issue
   localparam int unsigned ERR_ROOM = ERR_DEPTH / 2;
   localparam int unsigned WAIT_STAGES = 4;  // cycles from a four-stage producer to its consumer
   localparam int unsigned PASS_MAX = 3;  // cycles in a row that the FIFO head may give way
+  localparam int unsigned WRITE_PORTS = 4;  // arrival ports that can carry a request write
+
+  // Request write waiting for a write slot. It reads no cache entry, so the
+  // entry fields of its owner are dropped.
+  typedef struct packed {
+    logic                  poison_wb;
+    logic [LOCK_IDX_W-1:0] lock;
+    logic [RBUF_IDX_W-1:0] rbuf;
+    lam_kind_t             kind;
+  } lam_write_wait_t;
 
   // READY FIFO
   // Port 1 carries the successor of a final slot issued here, or this
   // stage's own push back of a head that cannot issue yet. The two never
   // happen in one cycle. Port 4 takes an owner leaving the spacing wait
-  // line without issuing.
+  // line without issuing. Request writes (WRITE misses and poison rewrites)
+  // arriving on ports 0 to 3 go to the write queue instead.
   logic [4:0] ready_push;
   lam_ready_t [4:0] ready_push_data;
+  logic [4:0] fifo_push;
+  logic [WRITE_PORTS-1:0] write_push;
+  lam_write_wait_t [WRITE_PORTS-1:0] write_push_data;
   logic own_push;
   lam_ready_t own_push_data;
   logic fifo_valid;
@@ -132,6 +146,26 @@ module lam_lcache_issue
   assign ready_push[4] = wait_leave;
   assign ready_push_data[4] = wait_q[WAIT_STAGES-1];
 
+  for (genvar port = 0; port < 5; port++) begin : gen_route
+    logic request_write;
+    assign request_write = ready_push_data[port].poison_wb || !ready_push_data[port].owner.cached;
+    if (port < WRITE_PORTS) begin : gen_write
+      assign fifo_push[port] = ready_push[port] && !request_write;
+      assign write_push[port] = ready_push[port] && request_write;
+      assign write_push_data[port] = '{
+              poison_wb: ready_push_data[port].poison_wb,
+              lock: ready_push_data[port].owner.lock,
+              rbuf: ready_push_data[port].owner.rbuf,
+              kind: ready_push_data[port].owner.kind
+          };
+    end else begin : gen_cached
+      // Only cached owners pass through the wait line.
+      logic unused_request_write;
+      assign unused_request_write = request_write;
+      assign fifo_push[port] = ready_push[port];
+    end
+  end
+
   lam_lock_mfifo #(
       .WIDTH($bits(lam_ready_t)),
       .DEPTH(LOCK_ENTRIES),
@@ -140,12 +174,38 @@ module lam_lcache_issue
   ) ready_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(ready_push),
+      .push_valid(fifo_push),
       .push_data (ready_push_data),
       .out_valid (fifo_valid),
       .out_data  (fifo_head),
       .pop       (ready_pop),
       .count     (unused_ready_count)
+  );
+
+  // WRITE QUEUE
+  // A request write waits here, outside the ready FIFO, until a request
+  // write slot is free, so that it never reaches the FIFO head unable to
+  // issue. Every lock entry can be a request write at once, so the queue is
+  // as deep as the ready FIFO.
+  logic write_valid;
+  lam_write_wait_t write_head;
+  logic write_pop;
+  logic [$clog2(LOCK_ENTRIES+2)-1:0] unused_write_count;
+
+  lam_lock_mfifo #(
+      .WIDTH($bits(lam_write_wait_t)),
+      .DEPTH(LOCK_ENTRIES),
+      .PORTS(WRITE_PORTS),
+      .INIT_INDEX(1'b0)
+  ) write_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(write_push),
+      .push_data (write_push_data),
+      .out_valid (write_valid),
+      .out_data  (write_head),
+      .pop       (write_pop),
+      .count     (unused_write_count)
   );
 
   // ERROR SLOTS
@@ -209,9 +269,59 @@ module lam_lcache_issue
     return clear;
   endfunction
 
+  // POISON REWRITE HOLD
+  // A poison rewrite writes the line that its return slot stores in the
+  // request RAM at D7. Every rewrite waits while a failed READ return is in
+  // D1 to D6, so that the rewrite's own D1 read comes after that store.
+  logic       read_ret_failed;
+  logic [4:0] rewrite_wait_q;
+  logic       rewrite_hold_q;
+
+  assign read_ret_failed = ret_valid_q && (ret_ctx.kind == RD_READ) && ret_q.err;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rewrite_wait_q <= '0;
+      rewrite_hold_q <= 1'b0;
+    end else begin
+      rewrite_wait_q <= {rewrite_wait_q[3:0], read_ret_failed};
+      rewrite_hold_q <= read_ret_failed || (rewrite_wait_q != '0);
+    end
+  end
+
   // CANDIDATES
-  assign ready_valid = fifo_valid || wait_take_q;
-  assign ready_head  = wait_take_q ? wait_q[WAIT_STAGES-1] : fifo_head;
+  // The write queue head is offered only when it can issue, and it takes
+  // turns with the FIFO head. Its offer depends on flops alone, which keeps
+  // the select in front of the cache-state read short.
+  logic write_can_issue;
+  logic write_turn_q;
+  logic write_take;
+  lam_ready_t write_ready;
+
+  assign write_can_issue = write_valid && mreq_lcache_wr_can_req
+      && !(write_head.poison_wb && rewrite_hold_q);
+  assign write_take = !wait_take_q && write_can_issue && (write_turn_q || !fifo_valid);
+  assign write_ready = '{
+          poison_wb: write_head.poison_wb,
+          owner: '{
+              lock: write_head.lock,
+              rbuf: write_head.rbuf,
+              kind: write_head.kind,
+              cached: 1'b0,
+              entry: '0
+          }
+      };
+
+  always_comb begin
+    ready_head = fifo_head;
+    if (wait_take_q) begin
+      ready_head = wait_q[WAIT_STAGES-1];
+    end else if (write_take) begin
+      ready_head = write_ready;
+    end
+  end
+
+  assign ready_valid = fifo_valid || wait_take_q || write_take;
 
   lam_evict_t evict;
   lam_owner_t head;
@@ -250,26 +360,6 @@ module lam_lcache_issue
   assign flush_fold = (flush.info.state == CS_ACCUM);
   assign flush_spaced = spaced(pipe_issue_fp_valid, pipe_issue_fp_entry, flush.entry);
   assign flush_ok = flush_issue_valid && (flush.done || (flush_spaced && mreq_lcache_wr_can_wb));
-
-  // POISON REWRITE HOLD
-  // A poison rewrite writes the line that its return slot stores in the
-  // request RAM at D7. Every rewrite waits while a failed READ return is in
-  // D1 to D6, so that the rewrite's own D1 read comes after that store.
-  logic       read_ret_failed;
-  logic [4:0] rewrite_wait_q;
-  logic       rewrite_hold_q;
-
-  assign read_ret_failed = ret_valid_q && (ret_ctx.kind == RD_READ) && ret_q.err;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rewrite_wait_q <= '0;
-      rewrite_hold_q <= 1'b0;
-    end else begin
-      rewrite_wait_q <= {rewrite_wait_q[3:0], read_ret_failed};
-      rewrite_hold_q <= read_ret_failed || (rewrite_wait_q != '0);
-    end
-  end
 
   // A poison rewrite holds its line's lock, so it waits for a request slot
   // like a WRITE miss and leaves the reserved slots to evictions.
@@ -313,7 +403,8 @@ module lam_lcache_issue
   assign issue_flush_take = sel_flush;
 
   assign err_pop = sel_err;
-  assign ready_pop = consider_ready && !wait_take_q;
+  assign ready_pop = consider_ready && !wait_take_q && !write_take;
+  assign write_pop = consider_ready && write_take;
   assign issue_miss_evict_pop = sel_evict;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -321,6 +412,15 @@ module lam_lcache_issue
       prefer_err_q <= 1'b0;
     end else if (sel_err || consider_ready) begin
       prefer_err_q <= !sel_err;
+    end
+  end
+
+  // The write queue and the FIFO head alternate while both could go.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_turn_q <= 1'b0;
+    end else if (consider_ready && !wait_take_q && write_can_issue && fifo_valid) begin
+      write_turn_q <= !write_take;
     end
   end
 
@@ -456,7 +556,7 @@ module lam_lcache_issue
       issue_lock_final_lock = ret_ctx.lock;
       if (ret_ctx.kind == RD_READ) begin
         // A READ answered with an error keeps its lock for the poison
-        // rewrite, which waits for a write slot in the ready FIFO.
+        // rewrite, which waits for a write slot in the write queue.
         slot.kind = SLOT_READ_RET;
         if (ret_q.err) begin
           own_push = 1'b1;
@@ -604,7 +704,7 @@ module lam_lcache_issue
         };
       end
     end
-    if (rotate && !wait_take_q) begin
+    if (rotate && !wait_take_q && !write_take) begin
       own_push = 1'b1;
     end
   end
