@@ -387,6 +387,17 @@ only logic it adds in front of the cache-state read is a 2:1 select. The
 FIFO head gives way to waiting owners for at most three cycles in a row, so
 the FIFO keeps moving under many busy FP lines.
 
+Request writes (WRITE misses and poison rewrites) do not enter the FIFO.
+They wait in a write queue of their own until a request write slot is free,
+so that a FIFO head never has to wait for a write slot. The queue holds
+the same records as the FIFO without the cache entry, and it is as deep as
+the FIFO (128 entries of 23 bits per slice), because every lock entry can be
+a waiting request write. Its head is offered to D0 only when a request slot
+is free and, for a poison rewrite, no rewrite hold is on. The offer depends
+on flops alone, so the select in front of the cache-state read becomes a
+3:1 select with registered controls. While both could go, the write queue
+and the FIFO head take turns.
+
 With this, two FP lines that each take a slot every four cycles leave half
 of the cycles to owners of other lines, and a fold no longer holds up the
 owners behind its owner. The figure is measured by ``make test``
@@ -399,12 +410,13 @@ D0 chooses among these sources, highest priority first:
    error. Returns cannot wait, so RREADY is held high.
 2. Writeback slots: eviction writebacks and fold-and-writebacks, each once
    a write slot is free.
-3. A waiting owner whose spacing has ended, then the head of the ready FIFO,
-   which holds owners and poison rewrites in the order they became ready.
-   Error slots take turns with them. D0 reads the owner's cache state. If the
-   line is Accumulating and the operation is not a posted reduction of the
-   same format, a fold slot issues first and the owner moves to the wait line
-   until the fold's spacing allows it to follow.
+3. A waiting owner whose spacing has ended, then the head of the write
+   queue or of the ready FIFO in turn. Each holds its owners in the order
+   they became ready. Error slots take turns with them. D0 reads the
+   owner's cache state. If the line is Accumulating and the operation is
+   not a posted reduction of the same format, a fold slot issues first and
+   the owner moves to the wait line until the fold's spacing allows it to
+   follow.
 4. Flush walk slots and FLUSH completion slots, with a guaranteed share of
    the issue cycles so that they cannot starve.
 
@@ -500,10 +512,22 @@ The rule holds for any consumer, including a READ, a writeback or a walk
 slot. It keeps the results bit-exact with sequential rounding in lock-grant
 order. Every owner that D0 itself makes spaced goes through the wait line.
 An owner that reaches the FIFO head while still spaced by some other slot,
-such as a walk writeback that folds its line, or that waits for a write
-slot, is pushed to the back of the FIFO, and that cycle issues no owner.
-Each lock entry has at most one place among the FIFO and the wait line, so
-reordering owners between them keeps the per-line order.
+such as a walk writeback that folds its line, is pushed to the back of the
+FIFO, and that cycle issues no owner. Each lock entry has at most one place
+among the FIFO, the write queue and the wait line, so reordering owners
+between them keeps the per-line order.
+
+We measure the D0 cycles that are lost this way. A cycle has a ready owner
+if some owner in the ready FIFO, the write queue or the wait line could
+issue under the spacing rule and the write-slot limit, that is, no
+four-stage producer of its entry is in D1 to D3, and a request write has a
+request write slot (and, for a poison rewrite, no rewrite hold). Such a
+cycle is lost if D0 issues no slot at all. At most 2% of the cycles with a
+ready owner may be lost. ``make test`` (``target_d0_issue``) counts them with
+a monitor bound into the issue stage, under folds, walk writebacks, WRITE
+misses against slow write responses and hits to other lines, and it also
+prints the cycles in which a walk or fold slot went ahead of such an owner
+and those in which the only waiting owners needed a write slot.
 
 The resources that a slot needs at D7 are reserved at D0. A WRITE miss,
 writeback, fold-and-writeback, poison rewrite or walk writeback takes its
