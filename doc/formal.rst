@@ -215,8 +215,9 @@ Multi-port FIFO
 ---------------
 
 ``lam_lock_mfifo`` holds the lock table's release queue (two push ports), the
-ready FIFO and the miss queue (four push ports each) and, with
-``INIT_INDEX``, the request buffer's free list. Its head is a register in
+ready FIFO (five push ports), the issue stage's write queue and the miss
+queue (four push ports each) and, with ``INIT_INDEX``, the request buffer's
+free list. Its head is a register in
 front of ``DEPTH`` storage places, so it holds up to ``DEPTH + 1`` entries.
 
 ``formal/lam_lock_mfifo_formal.sv`` drives every push port and the pop

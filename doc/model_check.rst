@@ -79,7 +79,9 @@ The model contains these parts:
 * intake in order, with the lock table's allocate or append and the set hold
 * lock entries with FIFO waiters, freed when the owner issues its final slot
   with no waiter
-* the ready FIFO with head-of-line blocking
+* the ready FIFO with head-of-line blocking, which also holds the request
+  writes (the issue stage keeps those in a write queue of their own, so the
+  design may issue them in more orders than the model does)
 * line states Invalid, Filling, Clean, Dirty, Accumulating, Folding and Evicting
 * victim choice among unpinned, stable ways
 * blocked owners on Evicting lines, woken as misses by the eviction slot
@@ -172,8 +174,8 @@ given, which the specification must state:
   and the slice hangs (M8).
 * A READ return with SLVERR only records the error and returns poison. The owner
   keeps its lock and request-buffer entry and then issues a poison write as a
-  second slot from the ready FIFO. That slot waits for a request write slot,
-  and ownership passes at its write response. The return slot cannot take a
+  second slot from the issue stage's write queue. That slot waits for a
+  request write slot, and ownership passes at its write response. The return slot cannot take a
   write slot, because a return never waits (M9).
 * A second SLVERR on a reissued write sets the slice's containment bit. From
   then on every line read from memory is poisoned (M10).
