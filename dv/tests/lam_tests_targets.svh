@@ -239,10 +239,10 @@ class target_mixed_issue_test extends lam_target_test;
 endclass
 
 // D0 cycles lost while an owner could issue. A cycle with a ready owner is
-// one in which some owner in the ready FIFO or the D0 wait line could issue
-// under the spacing rule and the write-slot limit (it has no four-stage
-// producer of its entry in D1 to D3, and a request write has a request
-// write slot). The cycle is lost if D0 issues no slot at all. Per slice,
+// one in which some owner in the ready FIFO, the write queue or the D0 wait
+// line could issue under the spacing rule and the write-slot limit (it has
+// no four-stage producer of its entry in D1 to D3, and a request write has
+// a request write slot). The cycle is lost if D0 issues no slot at all. Per slice,
 // hosts 0 to 2 post FADD.F32.P to three lines and read them now and then,
 // which folds them, host 3 sends WRITE misses against slow write responses
 // and a FLUSH over a range of Dirty and Accumulating lines every so often,
