@@ -4,10 +4,12 @@ CC ?= cc
 THREADS ?= 2
 TIMEOUT ?= 300
 
-MODELS := lam_message lam_pipeline
+MODELS := lam_message lam_pipeline lam_bi lam_bi-2x2
 MESSAGE_VARIANTS := 1 2 3 4 5 6 7 8 9 10 11
 PIPELINE_VARIANTS := 1 2 3 4 5
-VARIANTS := $(MESSAGE_VARIANTS:%=lam_message-v%) $(PIPELINE_VARIANTS:%=lam_pipeline-v%)
+BI_VARIANTS := 1 2 3 4 5 6
+VARIANTS := $(MESSAGE_VARIANTS:%=lam_message-v%) $(PIPELINE_VARIANTS:%=lam_pipeline-v%) \
+            $(BI_VARIANTS:%=lam_bi-v%)
 
 # Expected counterexample of each variant
 expect.lam_message-v1 := deadlock
@@ -26,6 +28,12 @@ expect.lam_pipeline-v2 := result that is not ready
 expect.lam_pipeline-v3 := deadlock
 expect.lam_pipeline-v4 := deadlock
 expect.lam_pipeline-v5 := at most one owner
+expect.lam_bi-v1 := holds at most one line
+expect.lam_bi-v2 := deadlock
+expect.lam_bi-v3 := keep a response while the line changes
+expect.lam_bi-v4 := keep a response while the line changes
+expect.lam_bi-v5 := listed as a holder
+expect.lam_bi-v6 := listed as a holder
 
 # The pipeline model has a clock rule that is always enabled, so a deadlock
 # shows as a state that every clock edge leaves unchanged.
@@ -47,6 +55,13 @@ $(BUILD_DIR)/lam_message-v%.m: lam_message.m | $(BUILD_DIR)
 
 $(BUILD_DIR)/lam_pipeline-v%.m: lam_pipeline.m | $(BUILD_DIR)
 	sed 's/^  VARIANT: 0;/  VARIANT: $*;/' $< > $@
+
+$(BUILD_DIR)/lam_bi-v%.m: lam_bi.m | $(BUILD_DIR)
+	sed 's/^  VARIANT: 0;/  VARIANT: $*;/' $< > $@
+
+# Second size of the back-invalidation model: two requests from each host
+$(BUILD_DIR)/lam_bi-2x2.m: lam_bi.m | $(BUILD_DIR)
+	sed -e 's/^  REQS: 3;/  REQS: 2;/' -e 's/^  REQS1: 1;/  REQS1: 2;/' $< > $@
 
 $(BUILD_DIR)/%.c: $(BUILD_DIR)/%.m
 	$(RUMUR) --quiet --threads $(THREADS) --deadlock-detection $(call deadlock,$*) $< -o $@
