@@ -28,10 +28,11 @@ expect.lam_pipeline-v2 := result that is not ready
 expect.lam_pipeline-v3 := deadlock
 expect.lam_pipeline-v4 := deadlock
 expect.lam_pipeline-v5 := at most one owner
+# A search on two threads may stop at either of two counterexamples of variant 4.
 expect.lam_bi-v1 := holds at most one line
 expect.lam_bi-v2 := deadlock
 expect.lam_bi-v3 := keep a response while the line changes
-expect.lam_bi-v4 := keep a response while the line changes
+expect.lam_bi-v4 := while the line changes\|listed as a holder
 expect.lam_bi-v5 := listed as a holder
 expect.lam_bi-v6 := listed as a holder
 
