@@ -2,11 +2,12 @@ Protocol model check
 ====================
 
 We model-check the slice protocol in Murphi before the lock table and atomic
-cache RTL is written. There are two models in ``model/``. The message model covers
+cache RTL is written. There are three models in ``model/``. The message model covers
 the lock table, line states, eviction, write slots, FLUSH and poison as atomic
 events. The pipeline model runs one slice cycle by cycle, from intake to D8, with
-the bypasses and the spacing rule the architecture states. Each model checks
-these properties:
+the bypasses and the spacing rule the architecture states. The back-invalidation
+model covers host copies, the snoop filter and BIs, and has its own section
+below. The first two models check these properties:
 
 * Ownership. At most one request owns a line, and at most one lock entry holds it.
 * Data. Every value read at D7, returned by memory or written back equals the
@@ -26,7 +27,8 @@ issue whose lock-entry copy of the line state has gone stale.
 Running
 -------
 
-``make model`` runs both models. ``make -C model variants`` runs each deliberate
+``make model`` runs the three models, the back-invalidation model at two sizes.
+``make -C model variants`` runs each deliberate
 variant listed below and passes only if every one of them produces its
 expected counterexample. Build products go to ``BUILD_DIR`` (``/tmp/lam_model``
 unless set). The checker is the Debian ``rumur`` package. Its C output is
@@ -43,19 +45,34 @@ non-zero exit, a missing state count or a run longer than five minutes.
    * - Message
      - 1,074,426
      - 2,335,372
-     - 20 s
+     - 42 s
    * - Pipeline
      - 439,865
      - 1,056,298
-     - 8 s
+     - 18 s
+   * - Back-invalidation (``lam_bi``)
+     - 461,172
+     - 1,893,440
+     - 24 s
+   * - Back-invalidation, two requests per host (``lam_bi-2x2``)
+     - 644,599
+     - 2,687,932
+     - 29 s
 
-All 16 variants produce their expected counterexample in
-``make -C model variants``. The slowest variant (message 2) takes 33 s.
+These times are from one ``make model`` run on a shared machine with a load
+average near 32 on eight cores. The whole run, with rumur and the C compiler,
+took 2 min 59 s. An earlier run had given 20 s and 8 s for the message and
+pipeline models.
+
+All 16 variants of the message and pipeline models produce their expected
+counterexample in ``make -C model variants``. The slowest variant (message 2)
+takes 33 s. The six back-invalidation variants are listed in their own
+section.
 
 Configuration
 -------------
 
-Both models use the smallest size at which requests collide:
+The message and pipeline models use the smallest size at which requests collide:
 
 * Two hosts. Host 0 sends two requests and host 1 sends one. The operation
   and line of each request are chosen freely.
@@ -405,3 +422,254 @@ to show why the rule is needed. No variant is part of the design.
      - pipeline 5
      - Intake 1 bypass
      - two lock entries
+
+Back-invalidation model
+-----------------------
+
+The back-invalidation model (``model/lam_bi.m``) is written ahead of that
+feature's RTL. It works at message level in one slice, like the message
+model, and checks the host rules and the engine's side of the protocol
+together. An operation takes effect at its owner's turn, as one event.
+
+The model contains these parts:
+
+* Two hosts, each with a cache that holds every line as Invalid or Shared with a
+  value. A host sends READ_S only for a line it does not hold and EVICT only for
+  a line it holds. It drops its copy when it sends the EVICT, and it may also drop a
+  copy silently at any time. Sending a request and its intake are one event.
+* READ_S, EVICT, WRITE and a posted reduction. WRITE and the posted reduction
+  both change the line and behave alike at this level. They stand for every
+  operation that changes a line.
+* A lock entry per line with an owner and FIFO waiters, a hit flag, a
+  reservation flag and the holder mask.
+* A snoop filter of one set and one way, so a READ_S of the second line
+  recalls the first. The way is pinned while its line is locked. The
+  model also contains the Recalling state, reservation at intake, and grant
+  refusal when the way is pinned or Recalling.
+* One recall slot. With a single way, a second recall cannot start.
+* The owner's BI wait before a WRITE or posted reduction takes effect.
+* For each host, a BI channel and a BI_ACK channel apart from the responses.
+  Every message is delivered by a rule of its own, so every arrival order of BIs,
+  BI_ACKs and READ_S responses is explored.
+* BI identifiers that name the lock entry or the recall slot, with a
+  generation bit.
+* A timeout that may fire at any time while a BI is pending, whether or not the
+  host has taken the BI. Also the unresponsive mark, which drops the host's bit
+  from masks as they are read and refuses the grant to its READ_S, a host that
+  stops taking and answering BIs, and a software reset of a marked host.
+
+Line values are kept as the parity of the changes made to the line. Every
+check runs in every state, so a stale copy shows at the first change it misses.
+
+The model checks these properties:
+
+* Copies. When a WRITE or posted reduction takes effect, no host that is not
+  marked holds a copy of the line. Nor does such a host have a granted READ_S
+  response in flight that it will keep.
+* Tracking. Every copy that a host that is not marked holds, or will keep, is
+  listed in the lock entry, in the filter way or by a pending BI.
+* Data. Every kept copy, and every response that will be kept, equals the
+  line's current value. A response that is used once carries the value at its
+  point of effect by construction.
+* BIs. Every pending BI has exactly one BI or BI_ACK in flight. A BI_ACK is
+  matched at most once, and a late one is never taken as an answer. A BI_ACK
+  that matches nothing must be a late one.
+* Filter. At most one line holds or has reserved the way, a lock entry's hit
+  names the way that holds its line, and the recall slot and the Recalling way
+  agree.
+* Deadlock. A state with no enabled rule fails, except the finished run.
+
+A message that a state does not expect is an assertion. Examples are a
+second BI from one source to a host while one is queued, a recall that ends for a
+lock entry that is not waiting, and a lock entry freed with its way still
+reserved.
+
+Size
+~~~~
+
+Host 0 sends three requests and host 1 sends one (``lam_bi``). A second run
+(``lam_bi-2x2``) has each host send two. In a run, at most one host stops
+answering, a host that still answers times out at most once, and software
+resets a marked host at most once. Three requests from each host ran past five
+minutes with more than 8 million states, and so did three from host 0 with two
+from host 1. We therefore run the two smaller sizes. The line is a scalarset,
+so runs that differ only in which line is which are counted once. The
+generation bits are set to 0 while no BI or BI_ACK of their source is in
+flight, because they are compared only with those messages.
+
+What it leaves out
+~~~~~~~~~~~~~~~~~~
+
+* More than one filter set or way, the pseudo-LRU choice and a choice among
+  several victims.
+* The second slice, extent updates and their filter walk, engine reset and the
+  build option.
+* Timing inside the slice. The filter RAM's single read port, the write queue
+  and its bypass, and the intake stages are not modelled (architecture review
+  R15). Lookup and reservation are one event at intake.
+* The atomic cache, write slots, memory and their errors.
+* Plain READ, which acts as a READ_S without grant, and fetching atomics and
+  CAS, which change the line like WRITE.
+* Lock table capacity. Each line has its own entry, so intake never waits.
+* Port queues and credits. A host's BI channel holds at most one BI from each
+  source.
+* The timeout value. Any pending BI may time out.
+* Error logging, counters and the interrupt. The mark and the dropping of late
+  BI_ACKs are modelled, but their records are not.
+* A READ_S for a line the host already holds, or a second READ_S while the
+  host holds the line.
+* Software clearing the mark while a BI_ACK of that host can still arrive.
+* Cases that need three requests from one host and two from the other, or
+  more.
+* Starvation. The run is bounded, so only stuck states are found.
+
+Decisions
+~~~~~~~~~
+
+The architecture does not state these points. We had to decide them to write
+the model, and the specification must state them:
+
+* A host that sends EVICT for a line uses once, and does not keep, the response of
+  every READ_S of that line that it sent before the EVICT and has not yet had
+  answered. This is a host rule beside the one for BIs (B5).
+* A timeout guarantees nothing about the marked host's copies. The engine
+  goes ahead as if the host had answered, and the host may keep and use a
+  stale copy until software resets it. The model checks copies and values only
+  for hosts that are not marked. For the other hosts it checks every property,
+  and it checks that each BI ends exactly once.
+* When a host is marked, every BI still pending for it is taken as answered
+  at once, and BIs queued for it and not yet taken are dropped. A failed host
+  therefore costs one timeout, not one for each BI in flight.
+* While the recall slot recalls a line, every owner of that line waits, for any
+  opcode. The model tests this at the owner's turn, not as a flag recorded at
+  intake.
+* Reservation belongs to the lock entry. A READ_S at intake reserves a way when
+  its lock entry has neither a hit nor a reservation. A READ_S owner is granted
+  if the entry has a hit at its turn, waits if the entry has a reservation, and
+  is otherwise answered with the grant bit clear. A READ_S refused at intake can
+  therefore still be granted when a later waiter has reserved a way.
+* A victim whose holders are all marked, or that has no holders, is taken at
+  once without a recall.
+* When a lock entry is allocated, the holder mask moves from the filter way into
+  the entry. It is written back, with the tag check, when the entry is freed.
+* A marked host's READ_S reserves no way.
+* Software clears a host's mark only after resetting the host, when no BI_ACK
+  of the host can still arrive. A reset drops the host's copies and makes
+  every READ_S it has outstanding a read that is used once.
+
+Findings
+~~~~~~~~
+
+* The host rule for EVICT above is needed. Without it, a host with two READ_S
+  of one line outstanding keeps the first response, evicts, and then keeps the
+  second. The engine has already applied the EVICT, so the copy is listed
+  nowhere (B5).
+* With the mark as decided, the generation bit never decides a match. A late
+  BI_ACK arrives only from a marked host, and a marked host has no pending BI.
+  We checked this once by hand, with the generation comparison removed from
+  ``Match``. Both sizes reached the same state counts as above and found no
+  error. The bit matters only if the mark can be cleared while a late BI_ACK
+  is still on its way (B7). We keep it, as the architecture states.
+* When the model let software clear the mark while a BI_ACK was in flight,
+  the bookkeeping check failed at once. The late BI_ACK of one recall and the
+  BI of the next recall to the same host were outstanding together (B7). In the
+  design the generation bit drops that BI_ACK. The model does not allow this
+  case, because its channel holds one BI_ACK per source.
+* No other error was found in the design as specified with the decisions
+  above.
+
+Cases for the directed tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+L and V are two lines in one filter set. Each test runs with a filter of one
+set and one way, or with the other ways of the set pinned by locked lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 50 44
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - B1
+     - Host 0 READ_S to V is granted and V's lock entry frees. Host 0 READ_S
+       to L reserves the way, and V becomes Recalling with a BI to host 0.
+       Host 1 READ_S to V is taken in before the recall ends.
+     - V's lock entry records a miss, and host 1 is answered with the grant
+       bit clear after the recall. The way then holds L with host 0 as its
+       only holder. A later WRITE to L sends a BI to host 0 only.
+   * - B2
+     - Host 0 holds V and stops taking BIs. Host 1 READ_S to L recalls V.
+     - The recall BI times out from queueing. Host 0 is marked, logged and
+       counted, and the interrupt is raised. Host 1's READ_S is granted. Later
+       READ_S of host 0 are not granted.
+   * - B3
+     - Host 0 READ_S to V is granted, and its response is held. Host 0 READ_S to L
+       recalls V. Host 0 WRITE to V is taken in while V is Recalling.
+     - The WRITE waits for the end of the recall. Host 0 uses the held READ_S
+       response once and does not keep it.
+   * - B4
+     - Host 0 READ_S to L, then WRITE to L. The WRITE's BI reaches host 0
+       before the READ_S response. Repeat with a recall of L in place of the
+       WRITE. Sweep the response delay.
+     - The host uses the response once and keeps no copy. The WRITE takes
+       effect after the BI_ACK.
+   * - B5
+     - Host 0 sends two READ_S to L, keeps the first response, then sends
+       EVICT to L before the second response arrives.
+     - The host does not keep the second response. The engine lists no
+       holder of L.
+   * - B6
+     - Host 0 READ_S to L is granted, and L stays locked. Host 0 READ_S to V
+       is taken in.
+     - V's READ_S is answered with the grant bit clear, and nothing is
+       recorded.
+   * - B7
+     - Hosts 0 and 1 hold V. A READ_S to L recalls V. Host 0 answers, but
+       its BI times out before the BI_ACK arrives. Host 0 is reset and its
+       mark cleared, it reads L, and a READ_S to V recalls L from host 0
+       through the same recall slot. At full size, delay the BI_ACK past the
+       timeout with the slot reused at once.
+     - The late BI_ACK is dropped and logged. The second recall ends only on
+       host 0's answer to its own BI.
+
+Variants
+~~~~~~~~
+
+``make -C model variants`` also runs these six. Each removes one rule, and each
+produced its counterexample in a run of its own make target. The search runs
+on two threads, so it may stop at a different counterexample from run to run.
+B4 was seen to stop either at the WRITE or at the end of a recall, with
+the copy listed nowhere, and the makefile accepts both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Variant
+     - Rule removed
+     - Counterexample
+   * - B1
+     - bi 1
+     - a Recalling line counts as a miss, mask writes check the tag
+     - two lines claim the way
+   * - B2
+     - bi 2
+     - timeout counted from queueing
+     - deadlock
+   * - B3
+     - bi 3
+     - owner waits for the recall of its line
+     - copy kept across a change
+   * - B4
+     - bi 4
+     - READ_S outstanding at a BI used once
+     - copy kept across a change, or listed nowhere
+   * - B5
+     - bi 5
+     - READ_S outstanding at an EVICT used once
+     - copy listed nowhere
+   * - B6
+     - bi 6
+     - no grant without a filter way
+     - copy listed nowhere
