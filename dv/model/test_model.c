@@ -341,6 +341,53 @@ static void test_flush(void) {
   expect("fflags untouched", (uint64_t)lam_model_fflags(1), 0);
 }
 
+/* Failed writebacks flag the hosts whose posted ops were in the line, and each flag bit is
+   reported once by that host's next FLUSH. */
+static int flush_status(int host, uint64_t addr) {
+  request_t req = request(FLUSH, 0, addr, 9);
+  response_t rsp;
+  set_data(&req, 0, 8, 0x40);
+  lam_model_flush(host, 0, req.bits, 0, rsp.bits);
+  lam_model_flush(host, 1, req.bits, 0, rsp.bits);
+  return rsp_status(&rsp);
+}
+
+static void test_failure_flag(void) {
+  svBitVecVal address[2];
+  request_t req;
+
+  setup(1, 1);
+  req = request(ADD_P, S32, 0x2C0, 1);
+  set_mask(&req, 0, 4);
+  op(3, &req, 1, 0);
+  req = request(FETCH_ADD, S64, 0x2C8, 2);
+  op(2, &req, 0, 0);
+  line_vec(address, 11);
+  lam_model_writeback(address, 0, 0);
+  expect("writeback takes the posted hosts", (uint64_t)lam_model_wb_hosts(address), 0x08);
+  lam_model_flag_set(1, lam_model_wb_hosts(address) & 0xFF, lam_model_wb_hosts(address) >> 8);
+  expect("flag set", (uint64_t)lam_model_flag(1), 0x08);
+  expect("fetching op not counted", (uint64_t)flush_status(2, 0x2C0), OK);
+  expect("decode error", (uint64_t)flush_status(3, 1ull << 45), DECODE_ERR);
+  expect("kept by the decode error", (uint64_t)lam_model_flag(1), 0x08);
+  expect("reported", (uint64_t)flush_status(3, 0x1000), MEM_ERR);
+  expect("cleared", (uint64_t)lam_model_flag(1), 0);
+  expect("reported once", (uint64_t)flush_status(3, 0x1000), OK);
+
+  /* the refill starts an empty mask, and a poisoned line leaves it open */
+  req = request(ADD_P, S32, 0x2C0, 3);
+  set_mask(&req, 0, 4);
+  op(1, &req, 1, 1);
+  lam_model_writeback(address, 0, 0);
+  expect("poisoned line", (uint64_t)lam_model_wb_hosts(address), 0x0200);
+  lam_model_poison_wb(address);
+  expect("poison rewrite", (uint64_t)lam_model_wb_hosts(address), 0);
+  lam_model_flag_set(1, 0, 0x10);
+  lam_model_flag_set(1, 0x10, 0);
+  expect("certain over maybe", (uint64_t)lam_model_flag(1), 0x10);
+  expect("model errors", (uint64_t)lam_model_error_count(), 0);
+}
+
 /* A FADD_P with no element selected still makes the line accumulate. */
 static void test_empty_mask_fold(void) {
   svBitVecVal address[2];
@@ -390,6 +437,7 @@ int main(void) {
   test_missing_fold();
   test_poison();
   test_flush();
+  test_failure_flag();
   test_empty_mask_fold();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
