@@ -7,7 +7,7 @@ class lam_txn;
   bit traced;
   longint unsigned record_cycle;
   bit miss;
-  bit status_free;  // a FLUSH that may or may not have waited for a failed write
+  bit free_mem_err;  // a FLUSH half free to count a failure reported ST_MEM_ERR
   bit expected_valid;
   lam_host_rsp_t expected;
   bit responded;
@@ -25,6 +25,8 @@ class lam_write_job;
   logic [AXI_ID_W-1:0] first_id;
   logic [1:0] first_resp;
   logic [1:0] final_resp;
+  longint unsigned first_cycle;  // of each write response
+  longint unsigned final_cycle;
   bit first_user;
   logic [DATA_W-1:0] image_data;  // memory line after the last attempt
   bit image_poison;
@@ -49,6 +51,17 @@ typedef struct {
   bit image_poison;
   longint unsigned cycle;
 } lam_write_result_t;
+
+// A failed writeback attempt with the hosts whose posted ops it carried,
+// waiting for each of those hosts' next FLUSH half in the slice.
+typedef struct {
+  logic [NUM_HOSTS-1:0] hosts;
+  logic [NUM_HOSTS-1:0] maybe_hosts;  // posted ops on a poisoned line
+  longint unsigned cycle;
+  bit walk;
+  logic [HOST_W-1:0] walk_host;
+  logic [TAG_W-1:0] walk_tag;
+} lam_flag_failure_t;
 
 typedef enum {
   EV_RECORD,
@@ -105,6 +118,7 @@ class lam_scoreboard;
   lam_write_result_t write_results[line_t][$];
   bit contained[NUM_SLICES];
   longint unsigned failed_writebacks[NUM_SLICES][$];  // cycles of failed writeback attempts
+  lam_flag_failure_t flag_failures[NUM_SLICES][$];
 
   // REPLAY THROUGH THE REFERENCE MODEL, IN TRACE ORDER
   lam_event replay[$];
@@ -230,7 +244,6 @@ class lam_scoreboard;
     string diff = "";
 
     checked++;
-    if (txn.status_free && act.status inside {ST_OK, ST_MEM_ERR}) exp.status = act.status;
     if (act.tag !== exp.tag) diff = {diff, $sformatf(" tag %0d, expected %0d", act.tag, exp.tag)};
     if (act.status !== exp.status)
       diff = {diff, $sformatf(" status %s, expected %s", act.status.name(), exp.status.name())};
@@ -462,8 +475,10 @@ class lam_scoreboard;
         job.first_id = write.id;
         job.first_resp = write.resp;
         job.first_user = write.w.user;
+        job.first_cycle = write.cycle;
       end
       job.final_resp = write.resp;
+      job.final_cycle = write.cycle;
       job.image_data = write.image_data;
       job.image_poison = write.image_poison;
       if (job.kind != TR_OP && write.resp[1]) begin
@@ -541,12 +556,7 @@ class lam_scoreboard;
         expect_response(ev.txn, rsp);
         if (ev.job != null) check_image(ev);
       end
-      TR_FLUSH: begin
-        bit failed = flush_write_failed(ev);
-        int done = lam_model_flush(int'(ev.rec.host), ev.slice, ev.txn.req, int'(failed), rsp);
-        if (!done && !ev.txn.status_free) check_record(ev, rsp.status, 1'b0, rsp.flags);
-        if (done) expect_response(ev.txn, rsp);
-      end
+      TR_FLUSH: play_flush(ev);
       TR_FOLD: begin
         flags = lam_model_fold(line);
         check_record(ev, ST_OK, ev.rec.poison, 5'(flags));
@@ -558,6 +568,10 @@ class lam_scoreboard;
         if (ev.job.first_resp[1]) begin
           lam_model_wb_error(line, int'(ev.job.final_resp[1]));
           if (ev.rec.op == OP_FLUSH) flush_walk_errors.push_back({ev.slice[0], ev.rec.host, ev.rec.tag});
+          if (ev.rec.kind == TR_WRITEBACK) begin
+            add_flag_failure(ev, ev.job.first_cycle);
+            if (ev.job.attempts == 2 && ev.job.final_resp[1]) add_flag_failure(ev, ev.job.final_cycle);
+          end
         end
         check_image(ev);
       end
@@ -580,22 +594,112 @@ class lam_scoreboard;
   // the second kind leaves the status of the FLUSH free.
   logic [HOST_W+TAG_W:0] flush_walk_errors[$];
 
-  function bit flush_write_failed(lam_event ev);
+  function void flush_write_failed(lam_event ev, output bit waited, output bit free,
+                                   output int unsigned window);
     logic [HOST_W+TAG_W:0] key = {ev.slice[0], ev.rec.host, ev.rec.tag};
-    bit failed;
+    waited = 1'b0;
+    free = 1'b0;
+    window = 0;
     for (int i = flush_walk_errors.size() - 1; i >= 0; i--) begin
       if (flush_walk_errors[i] == key) begin
-        failed = 1'b1;
+        waited = 1'b1;
         flush_walk_errors.delete(i);
       end
     end
-    if (!failed) begin
-      for (int i = 0; i < failed_writebacks[ev.slice].size(); i++) begin
-        if (failed_writebacks[ev.slice][i] > ev.txn.accept_cycle && failed_writebacks[ev.slice][i] <= ev.cycle)
-          ev.txn.status_free = 1'b1;
-      end
+    for (int i = 0; i < failed_writebacks[ev.slice].size(); i++) begin
+      if (failed_writebacks[ev.slice][i] > ev.txn.accept_cycle && failed_writebacks[ev.slice][i] <= ev.cycle)
+        window++;
     end
-    return failed;
+    free = !waited && window > 0;
+  endfunction
+
+  // FAILURE FLAG
+  // The flag bit of a host is set by a failed writeback attempt that carried
+  // the host's posted ops, and is taken and cleared by the host's next FLUSH
+  // half in the slice. A failure answered before the FLUSH was accepted is in
+  // the flag when it completes, and one answered after its record is not. One
+  // answered in between may or may not be, and the record's status tells.
+  function void add_flag_failure(lam_event ev, longint unsigned cycle);
+    lam_flag_failure_t failure;
+    int hosts = lam_model_wb_hosts(ev.rec.line);
+    failure.hosts = hosts[NUM_HOSTS-1:0];
+    failure.maybe_hosts = hosts[8+:NUM_HOSTS];
+    failure.cycle = cycle;
+    failure.walk = ev.rec.op == OP_FLUSH;
+    failure.walk_host = ev.rec.host;
+    failure.walk_tag = ev.rec.tag;
+    if (failure.hosts != '0 || failure.maybe_hosts != '0) flag_failures[ev.slice].push_back(failure);
+  endfunction
+
+  function void play_flush(lam_event ev);
+    lam_host_rsp_t rsp;
+    int slice = ev.slice;
+    int unsigned host = ev.rec.host;
+    logic [NUM_HOSTS-1:0] host_bit = NUM_HOSTS'(1) << host;
+    bit decode = ev.txn.req.addr[ADDR_W-1:POOL_ADDR_W] != '0;
+    bit waited;
+    bit window_free;
+    int unsigned window;
+    lam_flag_failure_t racing[$];
+    lam_flag_failure_t later[$];
+    int flag;
+    bit set_before;
+    bit maybe_before;
+    bit half_free;
+    lam_status_e half;
+    int done;
+
+    flush_write_failed(ev, waited, window_free, window);
+
+    // failures of this host's lines, against this half's accept and record
+    if (!decode) begin
+      for (int i = flag_failures[slice].size() - 1; i >= 0; i--) begin
+        lam_flag_failure_t failure = flag_failures[slice][i];
+        lam_flag_failure_t mine = failure;
+        if (!((failure.hosts | failure.maybe_hosts) & host_bit)) continue;
+        mine.hosts &= host_bit;
+        mine.maybe_hosts &= host_bit;
+        if (failure.cycle <= ev.txn.accept_cycle) lam_model_flag_set(slice, int'(mine.hosts), int'(mine.maybe_hosts));
+        else if (failure.cycle <= ev.cycle) begin
+          if (!(failure.walk && failure.walk_host == host && failure.walk_tag == ev.rec.tag)) racing.push_back(mine);
+        end else later.push_back(mine);
+        failure.hosts &= ~host_bit;
+        failure.maybe_hosts &= ~host_bit;
+        if (failure.hosts == '0 && failure.maybe_hosts == '0) flag_failures[slice].delete(i);
+        else flag_failures[slice][i] = failure;
+      end
+      flag = lam_model_flag(slice);
+      set_before = flag[host];
+      maybe_before = flag[8+host];
+    end
+
+    done = lam_model_flush(int'(host), slice, ev.txn.req, int'(waited), rsp);
+    half = decode ? ST_DECODE_ERR : (waited || set_before) ? ST_MEM_ERR : ST_OK;
+    half_free = half == ST_OK && (window_free || maybe_before || racing.size() > 0);
+
+    // The model keeps the joined flags only, so the second half's flags are
+    // left to the response.
+    if (half_free && ev.rec.status inside {ST_OK, ST_MEM_ERR}) half = lam_status_e'(ev.rec.status);
+    check_record(ev, half, 1'b0, done ? ev.rec.flags : rsp.flags);
+    if (half_free && ev.rec.status == ST_MEM_ERR) ev.txn.free_mem_err = 1'b1;
+
+    // A racing failure that the half did not take stays for the next FLUSH.
+    // One that it reported is cleared, unless another failure could have
+    // given the status and this one set the bit again in the same cycle.
+    if (!decode) begin
+      if (ev.rec.status == ST_OK) begin
+        foreach (racing[i]) lam_model_flag_set(slice, int'(racing[i].hosts), int'(racing[i].maybe_hosts));
+      end else if (racing.size() > 0) begin
+        if (racing.size() > 1 || racing[0].hosts == '0 || waited || set_before || maybe_before || window > 1)
+          lam_model_flag_set(slice, 0, int'(host_bit));
+      end
+      foreach (later[i]) lam_model_flag_set(slice, int'(later[i].hosts), int'(later[i].maybe_hosts));
+    end
+
+    if (done) begin
+      if (rsp.status == ST_OK && ev.txn.free_mem_err) rsp.status = ST_MEM_ERR;
+      expect_response(ev.txn, rsp);
+    end
   endfunction
 
   function void check_read(lam_event ev);
@@ -711,6 +815,7 @@ class lam_scoreboard;
     foreach (contained[s]) begin
       contained[s] = 1'b0;
       failed_writebacks[s].delete();
+      flag_failures[s].delete();
     end
     lam_model_reset(int'(combine), int'(half), int'(ecc), int'(cas128));
     model_errors = 0;
