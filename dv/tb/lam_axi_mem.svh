@@ -41,6 +41,7 @@ class lam_axi_mem;
   int unsigned latency_min = 27;
   int unsigned latency_max = 50;
   int unsigned write_extra_latency;  // added to every write response
+  int unsigned write_extra_lines[line_t];  // added to the write responses of a line
 
   // Early answers replace the range above while set, as a controller that
   // answers from its own queues would. A share of them come in the cycle
@@ -247,6 +248,7 @@ class lam_axi_mem;
       write.w = ws[s].pop_front();
       write.asked = cycle;
       write.due = draw_due(cycle) + write_extra_latency;
+      if (write_extra_lines.exists(write.line)) write.due += write_extra_lines[write.line];
       writes[s].push_back(write);
     end
 
