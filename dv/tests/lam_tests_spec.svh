@@ -752,8 +752,9 @@ endclass
 
 // An eviction writeback fails once before a FLUSH is accepted, and its
 // reissue is still in flight when the FLUSH walk ends. The FLUSH waits for
-// the reissue's response and answers ST_OK, because a failure answered before
-// it was accepted never counts.
+// the reissue's response and answers ST_OK. The failure was answered before
+// the FLUSH was accepted, and the line held a fetching op of another host and
+// no posted op, so the failure flag of the FLUSH's host stays clear.
 class flush_after_failed_eviction_test extends lam_spec_test;
   virtual task run();
     begin_spec();
