@@ -80,7 +80,15 @@ DV_TESTS := \
   two_flushes_one_line_early \
   poison_rewrite_retry_early \
   fill_error_write_waiters_early \
-  flush_writeback_redirty_early
+  flush_writeback_redirty_early \
+  flush_failure_before_wait \
+  flush_failure_refilled_entry \
+  flush_failure_other_host \
+  flush_failure_reported_once \
+  flush_failure_out_of_range \
+  flush_failure_reset \
+  flush_failure_before_wait_early \
+  flush_failure_reported_once_early
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,
