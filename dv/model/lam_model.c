@@ -362,10 +362,8 @@ typedef struct {
   uint32_t touched;
   uint64_t acc[ACC_ELEMS];
   uint8_t data[LINE_BYTES];
-  unsigned hosts;          /* posted ops entered since the fill or the last writeback */
-  unsigned maybe_hosts;    /* posted ops on a poisoned line */
-  unsigned wb_hosts;       /* taken by the last writeback */
-  unsigned wb_maybe_hosts;
+  unsigned hosts;    /* posted ops entered since the fill or the last writeback */
+  unsigned wb_hosts; /* taken by the last writeback */
 } cache_line_t;
 
 typedef struct {
@@ -443,8 +441,7 @@ static struct {
   line_map_t lines;
   unsigned fflags[NUM_SLICES];
   int contained[NUM_SLICES];
-  unsigned failed[NUM_SLICES];  /* per-host failure flag */
-  unsigned failed_maybe[NUM_SLICES];
+  unsigned failed[NUM_SLICES]; /* per-host failure flag */
   unsigned flush_flags[NUM_SLICES][NUM_HOSTS];
   int flush_halves[NUM_HOSTS];
   int flush_status[NUM_HOSTS];
@@ -592,7 +589,6 @@ static cache_line_t *refill(uint64_t line, int mem_err) {
   entry->acc_etype = -1;
   entry->touched = 0;
   entry->hosts = 0;
-  entry->maybe_hosts = 0;
   return entry;
 }
 
@@ -608,7 +604,6 @@ static cache_line_t *current(uint64_t line) {
     entry->acc_etype = -1;
     entry->touched = 0;
     entry->hosts = 0;
-    entry->maybe_hosts = 0;
   }
   return entry;
 }
@@ -927,14 +922,8 @@ void lam_model_op(int host, const svBitVecVal *req, int miss, int mem_err, svBit
         entry->sticky = 0;
         if (!poisoned) flags |= fetching_op(entry, &request, &match);
       } else {
-        /* A posted op on a poisoned line changes nothing, and whether it
-           joins the line's contributors is left open. */
-        if (!poisoned) {
-          entry->sticky |= posted_op(entry, &request);
-          entry->hosts |= 1u << (host & (NUM_HOSTS - 1));
-        } else {
-          entry->maybe_hosts |= 1u << (host & (NUM_HOSTS - 1));
-        }
+        if (!poisoned) entry->sticky |= posted_op(entry, &request);
+        entry->hosts |= 1u << (host & (NUM_HOSTS - 1));
       }
       break;
   }
@@ -959,9 +948,7 @@ int lam_model_writeback(const svBitVecVal *line, int flush, int host) {
   flags = entry->sticky;
   entry->sticky = 0;
   entry->wb_hosts = entry->hosts;
-  entry->wb_maybe_hosts = entry->maybe_hosts & ~entry->hosts;
   entry->hosts = 0;
-  entry->maybe_hosts = 0;
   if (flush) {
     model.flush_flags[slice][host & (NUM_HOSTS - 1)] |= flags;
   } else {
@@ -979,28 +966,19 @@ void lam_model_poison_wb(const svBitVecVal *line) {
   if (entry) {
     entry->valid = 0;
     entry->wb_hosts = 0;
-    entry->wb_maybe_hosts = 0;
   }
 }
 
 int lam_model_wb_hosts(const svBitVecVal *line) {
   cache_line_t *entry = map_find(&model.lines, line_arg(line));
-
-  if (!entry) return 0;
-  return (int)(entry->wb_hosts | entry->wb_maybe_hosts << 8);
+  return entry ? (int)entry->wb_hosts : 0;
 }
 
-void lam_model_flag_set(int slice, int hosts, int maybe_hosts) {
-  slice &= NUM_SLICES - 1;
-  model.failed[slice] |= (unsigned)hosts & 0xFFu;
-  model.failed_maybe[slice] |= (unsigned)maybe_hosts & 0xFFu;
-  model.failed_maybe[slice] &= ~model.failed[slice];
+void lam_model_flag_set(int slice, int hosts) {
+  model.failed[slice & (NUM_SLICES - 1)] |= (unsigned)hosts & 0xFFu;
 }
 
-int lam_model_flag(int slice) {
-  slice &= NUM_SLICES - 1;
-  return (int)(model.failed[slice] | model.failed_maybe[slice] << 8);
-}
+int lam_model_flag(int slice) { return (int)model.failed[slice & (NUM_SLICES - 1)]; }
 
 void lam_model_wb_error(const svBitVecVal *line, int reissue_failed) {
   uint64_t address = line_arg(line);
@@ -1030,7 +1008,6 @@ int lam_model_flush(int host, int slice, const svBitVecVal *req, int wb_err, svB
     flags = model.flush_flags[slice][host];
     if (wb_err || ((model.failed[slice] >> host) & 1)) status = ST_MEM_ERR;
     model.failed[slice] &= ~(1u << host);
-    model.failed_maybe[slice] &= ~(1u << host);
   }
   model.flush_flags[slice][host] = 0;
 

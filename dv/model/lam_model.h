@@ -24,8 +24,7 @@ uint64_t lam_fp_minmax(int fmt, uint64_t a, uint64_t b, int is_max, unsigned *fl
 
 /* DPI API */
 /* Lines never written through lam_model_mem_write hold zeros with poison clear. mem_err of
-   lam_model_op: 0 OKAY, 1 SLVERR or DECERR, 2 OKAY while the slice is contained. Host masks
-   hold the certain hosts in [7:0] and the hosts that may or may not count in [15:8]. */
+   lam_model_op: 0 OKAY, 1 SLVERR or DECERR, 2 OKAY while the slice is contained. */
 void lam_model_reset(int combine, int half, int ecc, int cas128);
 void lam_model_set_extent(int extent, int host_mask, int atomics_en);
 void lam_model_mem_write(const svBitVecVal *line, const svBitVecVal *data, int poison);
@@ -36,7 +35,7 @@ int lam_model_writeback(const svBitVecVal *line, int flush, int host);
 void lam_model_poison_wb(const svBitVecVal *line);
 void lam_model_wb_error(const svBitVecVal *line, int reissue_failed);
 int lam_model_wb_hosts(const svBitVecVal *line);
-void lam_model_flag_set(int slice, int hosts, int maybe_hosts);
+void lam_model_flag_set(int slice, int hosts);
 int lam_model_flag(int slice);
 int lam_model_flush(int host, int slice, const svBitVecVal *req, int wb_err, svBitVecVal *rsp);
 int lam_model_line_state(const svBitVecVal *line, svBitVecVal *data, svBitVecVal *touched);

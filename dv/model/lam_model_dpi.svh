@@ -23,10 +23,9 @@ import "DPI-C" function int lam_model_writeback(input bit [34:0] line, input int
                                                 input int host);
 import "DPI-C" function void lam_model_poison_wb(input bit [34:0] line);
 import "DPI-C" function void lam_model_wb_error(input bit [34:0] line, input int reissue_failed);
-// Host masks: certain hosts in [7:0], hosts that may or may not count in [15:8]. A FLUSH half
-// reports ST_MEM_ERR for its host's set flag bit and clears the bit.
+// A FLUSH half reports ST_MEM_ERR for its host's bit of the slice's failure flag and clears it.
 import "DPI-C" function int lam_model_wb_hosts(input bit [34:0] line);
-import "DPI-C" function void lam_model_flag_set(input int slice, input int hosts, input int maybe_hosts);
+import "DPI-C" function void lam_model_flag_set(input int slice, input int hosts);
 import "DPI-C" function int lam_model_flag(input int slice);
 import "DPI-C" function int lam_model_flush(input int host, input int slice, input bit [644:0] req,
                                             input int wb_err, output bit [529:0] rsp);

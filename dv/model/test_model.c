@@ -365,7 +365,7 @@ static void test_failure_flag(void) {
   line_vec(address, 11);
   lam_model_writeback(address, 0, 0);
   expect("writeback takes the posted hosts", (uint64_t)lam_model_wb_hosts(address), 0x08);
-  lam_model_flag_set(1, lam_model_wb_hosts(address) & 0xFF, lam_model_wb_hosts(address) >> 8);
+  lam_model_flag_set(1, lam_model_wb_hosts(address));
   expect("flag set", (uint64_t)lam_model_flag(1), 0x08);
   expect("fetching op not counted", (uint64_t)flush_status(2, 0x2C0), OK);
   expect("decode error", (uint64_t)flush_status(3, 1ull << 45), DECODE_ERR);
@@ -374,17 +374,15 @@ static void test_failure_flag(void) {
   expect("cleared", (uint64_t)lam_model_flag(1), 0);
   expect("reported once", (uint64_t)flush_status(3, 0x1000), OK);
 
-  /* the refill starts an empty mask, and a poisoned line leaves it open */
+  /* the refill starts an empty mask, and a poisoned line keeps its posting hosts */
   req = request(ADD_P, S32, 0x2C0, 3);
   set_mask(&req, 0, 4);
   op(1, &req, 1, 1);
+  op(0, &req, 0, 0);
   lam_model_writeback(address, 0, 0);
-  expect("poisoned line", (uint64_t)lam_model_wb_hosts(address), 0x0200);
+  expect("poisoned line", (uint64_t)lam_model_wb_hosts(address), 0x03);
   lam_model_poison_wb(address);
   expect("poison rewrite", (uint64_t)lam_model_wb_hosts(address), 0);
-  lam_model_flag_set(1, 0, 0x10);
-  lam_model_flag_set(1, 0x10, 0);
-  expect("certain over maybe", (uint64_t)lam_model_flag(1), 0x10);
   expect("model errors", (uint64_t)lam_model_error_count(), 0);
 }
 
