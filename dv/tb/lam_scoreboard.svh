@@ -56,11 +56,7 @@ typedef struct {
 // waiting for each of those hosts' next FLUSH half in the slice.
 typedef struct {
   logic [NUM_HOSTS-1:0] hosts;
-  logic [NUM_HOSTS-1:0] maybe_hosts;  // posted ops on a poisoned line
   longint unsigned cycle;
-  bit walk;
-  logic [HOST_W-1:0] walk_host;
-  logic [TAG_W-1:0] walk_tag;
 } lam_flag_failure_t;
 
 typedef enum {
@@ -594,12 +590,10 @@ class lam_scoreboard;
   // the second kind leaves the status of the FLUSH free.
   logic [HOST_W+TAG_W:0] flush_walk_errors[$];
 
-  function void flush_write_failed(lam_event ev, output bit waited, output bit free,
-                                   output int unsigned window);
+  function void flush_write_failed(lam_event ev, output bit waited, output bit free);
     logic [HOST_W+TAG_W:0] key = {ev.slice[0], ev.rec.host, ev.rec.tag};
     waited = 1'b0;
     free = 1'b0;
-    window = 0;
     for (int i = flush_walk_errors.size() - 1; i >= 0; i--) begin
       if (flush_walk_errors[i] == key) begin
         waited = 1'b1;
@@ -608,93 +602,64 @@ class lam_scoreboard;
     end
     for (int i = 0; i < failed_writebacks[ev.slice].size(); i++) begin
       if (failed_writebacks[ev.slice][i] > ev.txn.accept_cycle && failed_writebacks[ev.slice][i] <= ev.cycle)
-        window++;
+        free = !waited;
     end
-    free = !waited && window > 0;
   endfunction
 
   // FAILURE FLAG
-  // The flag bit of a host is set by a failed writeback attempt that carried
-  // the host's posted ops, and is taken and cleared by the host's next FLUSH
-  // half in the slice. A failure answered before the FLUSH was accepted is in
-  // the flag when it completes, and one answered after its record is not. One
-  // answered in between may or may not be, and the record's status tells.
+  // A failed writeback attempt sets the flag bits of the hosts whose posted
+  // ops its line held, and each host's next FLUSH half in the slice reports
+  // and clears its bit. A half takes the failures whose B came FlagLead or
+  // more cycles before its record, and a later one stays for the next FLUSH.
+  localparam int unsigned FlagLead = 11;
+
   function void add_flag_failure(lam_event ev, longint unsigned cycle);
     lam_flag_failure_t failure;
-    int hosts = lam_model_wb_hosts(ev.rec.line);
-    failure.hosts = hosts[NUM_HOSTS-1:0];
-    failure.maybe_hosts = hosts[8+:NUM_HOSTS];
+    failure.hosts = NUM_HOSTS'(lam_model_wb_hosts(ev.rec.line));
     failure.cycle = cycle;
-    failure.walk = ev.rec.op == OP_FLUSH;
-    failure.walk_host = ev.rec.host;
-    failure.walk_tag = ev.rec.tag;
-    if (failure.hosts != '0 || failure.maybe_hosts != '0) flag_failures[ev.slice].push_back(failure);
+    if (failure.hosts != '0) flag_failures[ev.slice].push_back(failure);
   endfunction
 
+  // A failed write that the FLUSH may or may not have waited for leaves its
+  // status free. The record's status is then taken for the half.
   function void play_flush(lam_event ev);
     lam_host_rsp_t rsp;
     int slice = ev.slice;
     int unsigned host = ev.rec.host;
     logic [NUM_HOSTS-1:0] host_bit = NUM_HOSTS'(1) << host;
     bit decode = ev.txn.req.addr[ADDR_W-1:POOL_ADDR_W] != '0;
+    logic [NUM_HOSTS-1:0] later = '0;
     bit waited;
-    bit window_free;
-    int unsigned window;
-    lam_flag_failure_t racing[$];
-    lam_flag_failure_t later[$];
-    int flag;
-    bit set_before;
-    bit maybe_before;
-    bit half_free;
+    bit free;
+    bit flagged;
     lam_status_e half;
     int done;
 
-    flush_write_failed(ev, waited, window_free, window);
-
-    // failures of this host's lines, against this half's accept and record
+    flush_write_failed(ev, waited, free);
     if (!decode) begin
       for (int i = flag_failures[slice].size() - 1; i >= 0; i--) begin
         lam_flag_failure_t failure = flag_failures[slice][i];
-        lam_flag_failure_t mine = failure;
-        if (!((failure.hosts | failure.maybe_hosts) & host_bit)) continue;
-        mine.hosts &= host_bit;
-        mine.maybe_hosts &= host_bit;
-        if (failure.cycle <= ev.txn.accept_cycle) lam_model_flag_set(slice, int'(mine.hosts), int'(mine.maybe_hosts));
-        else if (failure.cycle <= ev.cycle) begin
-          if (!(failure.walk && failure.walk_host == host && failure.walk_tag == ev.rec.tag)) racing.push_back(mine);
-        end else later.push_back(mine);
+        if (!(failure.hosts & host_bit)) continue;
+        if (failure.cycle + FlagLead <= ev.cycle) lam_model_flag_set(slice, int'(host_bit));
+        else later = host_bit;
         failure.hosts &= ~host_bit;
-        failure.maybe_hosts &= ~host_bit;
-        if (failure.hosts == '0 && failure.maybe_hosts == '0) flag_failures[slice].delete(i);
+        if (failure.hosts == '0) flag_failures[slice].delete(i);
         else flag_failures[slice][i] = failure;
       end
-      flag = lam_model_flag(slice);
-      set_before = flag[host];
-      maybe_before = flag[8+host];
+      flagged = (lam_model_flag(slice) & int'(host_bit)) != 0;
     end
 
     done = lam_model_flush(int'(host), slice, ev.txn.req, int'(waited), rsp);
-    half = decode ? ST_DECODE_ERR : (waited || set_before) ? ST_MEM_ERR : ST_OK;
-    half_free = half == ST_OK && (window_free || maybe_before || racing.size() > 0);
+    if (!decode) lam_model_flag_set(slice, int'(later));
+    half = decode ? ST_DECODE_ERR : (waited || flagged) ? ST_MEM_ERR : ST_OK;
 
     // The model keeps the joined flags only, so the second half's flags are
     // left to the response.
-    if (half_free && ev.rec.status inside {ST_OK, ST_MEM_ERR}) half = lam_status_e'(ev.rec.status);
-    check_record(ev, half, 1'b0, done ? ev.rec.flags : rsp.flags);
-    if (half_free && ev.rec.status == ST_MEM_ERR) ev.txn.free_mem_err = 1'b1;
-
-    // A racing failure that the half did not take stays for the next FLUSH.
-    // One that it reported is cleared, unless another failure could have
-    // given the status and this one set the bit again in the same cycle.
-    if (!decode) begin
-      if (ev.rec.status == ST_OK) begin
-        foreach (racing[i]) lam_model_flag_set(slice, int'(racing[i].hosts), int'(racing[i].maybe_hosts));
-      end else if (racing.size() > 0) begin
-        if (racing.size() > 1 || racing[0].hosts == '0 || waited || set_before || maybe_before || window > 1)
-          lam_model_flag_set(slice, 0, int'(host_bit));
-      end
-      foreach (later[i]) lam_model_flag_set(slice, int'(later[i].hosts), int'(later[i].maybe_hosts));
+    if (free && half == ST_OK && ev.rec.status == ST_MEM_ERR) begin
+      half = ST_MEM_ERR;
+      ev.txn.free_mem_err = 1'b1;
     end
+    check_record(ev, half, 1'b0, done ? ev.rec.flags : rsp.flags);
 
     if (done) begin
       if (rsp.status == ST_OK && ev.txn.free_mem_err) rsp.status = ST_MEM_ERR;
