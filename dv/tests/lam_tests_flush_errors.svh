@@ -38,7 +38,7 @@ class lam_flush_error_test extends lam_spec_test;
 
     history = monitor.line(line);
     check(history.records.size() > 0 && history.records[history.records.size()-1].kind == TR_WRITEBACK
-          && history.records[history.records.size()-1].op == OP_READ,
+          && history.records[history.records.size()-1].op == lam_op_e'(0),  // op 0 marks an eviction
           $sformatf("line 0x%0h: the last record is not its eviction writeback", line));
     check(history.b.size() == 2 && history.b[0].resp[1] && history.b[1].resp[1] == (attempts == 2),
           $sformatf("line 0x%0h: %0d write responses, a failure and a reissue that %s expected", line,
