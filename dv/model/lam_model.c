@@ -362,6 +362,8 @@ typedef struct {
   uint32_t touched;
   uint64_t acc[ACC_ELEMS];
   uint8_t data[LINE_BYTES];
+  unsigned hosts;    /* posted ops entered since the fill or the last writeback */
+  unsigned wb_hosts; /* taken by the last writeback */
 } cache_line_t;
 
 typedef struct {
@@ -439,6 +441,7 @@ static struct {
   line_map_t lines;
   unsigned fflags[NUM_SLICES];
   int contained[NUM_SLICES];
+  unsigned failed[NUM_SLICES]; /* per-host failure flag */
   unsigned flush_flags[NUM_SLICES][NUM_HOSTS];
   int flush_halves[NUM_HOSTS];
   int flush_status[NUM_HOSTS];
@@ -585,6 +588,7 @@ static cache_line_t *refill(uint64_t line, int mem_err) {
   entry->sticky = 0;
   entry->acc_etype = -1;
   entry->touched = 0;
+  entry->hosts = 0;
   return entry;
 }
 
@@ -599,6 +603,7 @@ static cache_line_t *current(uint64_t line) {
     entry->sticky = 0;
     entry->acc_etype = -1;
     entry->touched = 0;
+    entry->hosts = 0;
   }
   return entry;
 }
@@ -916,8 +921,9 @@ void lam_model_op(int host, const svBitVecVal *req, int miss, int mem_err, svBit
         flags = entry->sticky;
         entry->sticky = 0;
         if (!poisoned) flags |= fetching_op(entry, &request, &match);
-      } else if (!poisoned) {
-        entry->sticky |= posted_op(entry, &request);
+      } else {
+        if (!poisoned) entry->sticky |= posted_op(entry, &request);
+        entry->hosts |= 1u << (host & (NUM_HOSTS - 1));
       }
       break;
   }
@@ -941,6 +947,8 @@ int lam_model_writeback(const svBitVecVal *line, int flush, int host) {
   memory->unknown = 0;
   flags = entry->sticky;
   entry->sticky = 0;
+  entry->wb_hosts = entry->hosts;
+  entry->hosts = 0;
   if (flush) {
     model.flush_flags[slice][host & (NUM_HOSTS - 1)] |= flags;
   } else {
@@ -955,8 +963,22 @@ void lam_model_poison_wb(const svBitVecVal *line) {
   cache_line_t *entry = map_find(&model.lines, address);
 
   mem_line(address)->poison = 1;
-  if (entry) entry->valid = 0;
+  if (entry) {
+    entry->valid = 0;
+    entry->wb_hosts = 0;
+  }
 }
+
+int lam_model_wb_hosts(const svBitVecVal *line) {
+  cache_line_t *entry = map_find(&model.lines, line_arg(line));
+  return entry ? (int)entry->wb_hosts : 0;
+}
+
+void lam_model_flag_set(int slice, int hosts) {
+  model.failed[slice & (NUM_SLICES - 1)] |= (unsigned)hosts & 0xFFu;
+}
+
+int lam_model_flag(int slice) { return (int)model.failed[slice & (NUM_SLICES - 1)]; }
 
 void lam_model_wb_error(const svBitVecVal *line, int reissue_failed) {
   uint64_t address = line_arg(line);
@@ -984,7 +1006,8 @@ int lam_model_flush(int host, int slice, const svBitVecVal *req, int wb_err, svB
     status = ST_DECODE_ERR;
   } else {
     flags = model.flush_flags[slice][host];
-    if (wb_err) status = ST_MEM_ERR;
+    if (wb_err || ((model.failed[slice] >> host) & 1)) status = ST_MEM_ERR;
+    model.failed[slice] &= ~(1u << host);
   }
   model.flush_flags[slice][host] = 0;
 
