@@ -1,4 +1,5 @@
 class lam_test;
+  localparam int unsigned PortQueueDepth = 8;  // requests of a host per slice between ingress and grant
 
   lam_env env;
   int unsigned cache_lines = 256;
@@ -124,6 +125,17 @@ class lam_test;
   task automatic open_extents(int unsigned first = 0, int unsigned count = 1,
                               logic [NUM_HOSTS-1:0] host_mask = '1, bit atomics_en = 1'b1);
     for (int unsigned e = first; e < first + count; e++) env.set_extent(e, host_mask, atomics_en);
+  endtask
+
+  // Opens the extent of each line to every host, with atomics.
+  task automatic open_extents_of(line_t lines[$]);
+    bit opened[int unsigned];
+    foreach (lines[i]) begin
+      int unsigned extent = extent_of_line(lines[i]);
+      if (opened.exists(extent)) continue;
+      opened[extent] = 1'b1;
+      env.set_extent(extent, '1, 1'b1);
+    end
   endtask
 
   task automatic start(int unsigned extents = 1);
