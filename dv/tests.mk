@@ -29,8 +29,8 @@ DV_TESTS := \
   target_hit_latency target_hot_line target_stream target_accuracy posted_stream \
   plru_victims \
   plru_locked_handoff \
-  flush_behind_full_lock_set \
-  crossed_full_lock_sets \
+  flush_behind_lock_hold \
+  crossed_lock_holds \
   poison_holds_fill_request_buffer \
   containment_meets_flush \
   extent_update_behind_held \

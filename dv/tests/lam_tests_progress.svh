@@ -1,19 +1,23 @@
 // PROGRESS UNDER HELD REQUESTS
 
-// Steps shared by the cases below: lines of one lock set, and slow misses
-// that keep a lock set flagged as nearly full.
+// Steps shared by the cases below: a target line whose lock candidates are
+// all taken by slow misses, and the lines held while they are.
 class lam_progress_test extends lam_model_test;
   localparam int unsigned SlowCycles = 600;  // keeps the filling misses' locks
-  localparam int unsigned HeldWays = LOCK_WAYS - 1;  // enough to flag a set
 
-  function void lock_set_lines(ref line_t lines[$], input int unsigned slice, int unsigned lock_set,
-                               int unsigned count, int unsigned extent = 0);
-    while (lines.size() < count) begin
-      int unsigned index = next_index++;
-      line_t line = make_line(slice, index % sets(), index, extent);
-      if (lock_set_of(line) == lock_set) lines.push_back(line);
-    end
-  endfunction
+  // A fresh target line, the lines that fill its candidates and the lines
+  // that then wait, the target first. Their extents are opened.
+  task automatic lock_target(int unsigned slice, ref line_t fillers[$], ref line_t blocked[$],
+                             input int unsigned extent = 0);
+    int unsigned index = next_index++;
+    lam_lock_model entries = new();
+    line_t lines[$];
+    lock_fillers(make_line(slice, index % sets(), index, extent), fillers, blocked);
+    foreach (fillers[i]) check(entries.take(fillers[i]) == i, "filler lines do not take the target's candidates");
+    foreach (blocked[i]) check(entries.full_for(blocked[i]), "a blocked line has a free lock candidate");
+    lines = {fillers, blocked};
+    open_extents_of(lines);
+  endtask
 
   // READ misses from the given hosts, one line each in turn.
   function void send_reads(line_t lines[$], logic [NUM_HOSTS-1:0] hosts);
@@ -25,13 +29,17 @@ class lam_progress_test extends lam_model_test;
     end
   endfunction
 
-  // READ misses from the given hosts take the lock ways of their lines for
-  // about SlowCycles. Returns once every one of them has sent its AR.
-  task automatic fill_lock_set(line_t lines[$], logic [NUM_HOSTS-1:0] hosts);
+  // READ misses from the given hosts take the target's candidates for about
+  // SlowCycles. The last filler is sent once the others have sent their ARs,
+  // so that it is taken in after them. Returns once every filler has sent
+  // its AR.
+  task automatic fill_candidates(line_t fillers[$], logic [NUM_HOSTS-1:0] hosts);
     int unsigned saved = env.mem.latency_min;
     set_latency(SlowCycles);
-    send_reads(lines, hosts);
-    foreach (lines[i]) wait_count(lines[i], "ar", 1);
+    send_reads(fillers[0:$-1], hosts);
+    foreach (fillers[i]) if (i < fillers.size() - 1) wait_count(fillers[i], "ar", 1);
+    send_reads(fillers[$:$], hosts);
+    wait_count(fillers[$], "ar", 1);
     set_latency(saved);
   endtask
 
@@ -51,15 +59,16 @@ class lam_progress_test extends lam_model_test;
   endtask
 endclass
 
-// A host's head request waits at the arbiter for a nearly full lock set.
-// Its next request to that slice waits in the port's ingress register, and
-// its posted add to the other slice and its FLUSH wait behind that. Every
-// request must complete once the set drains, and at the FLUSH response
-// memory must hold both posted adds.
-class flush_behind_full_lock_set_test extends lam_progress_test;
+// A host's head request waits at the arbiter while every lock candidate of
+// its line is busy. Its next requests to that slice fill the port's queue
+// and one more waits in the ingress register, so its posted add to the
+// other slice and its FLUSH wait behind them. Every request must complete
+// once the candidates free, and at the FLUSH response memory must hold
+// both posted adds.
+class flush_behind_lock_hold_test extends lam_progress_test;
   virtual task run();
     line_t held[$];
-    line_t later[$];
+    line_t blocked[$];
     line_t reduced[NUM_SLICES];
     lam_probe head;
     lam_probe posted[NUM_SLICES];
@@ -68,32 +77,31 @@ class flush_behind_full_lock_set_test extends lam_progress_test;
 
     begin_test();
     set_latency(30);
-    for (int lock_set = 3; lock_set < LOCK_SETS; lock_set += 6) begin
+    for (int round = 0; round < 3; round++) begin
       int unsigned index = next_index++;
       held.delete();
-      later.delete();
+      blocked.delete();
       foreach (reduced[s]) begin
         reduced[s] = make_line(s, index % sets(), index);
         seed_f32(reduced[s], F32_ONE);
       end
       wait_quiet();
 
-      lock_set_lines(held, 0, lock_set, HeldWays);
-      lock_set_lines(later, 0, lock_set, HeldWays + 3);
-      fill_lock_set(held, 8'b1111_1110);
+      lock_target(0, held, blocked);
+      fill_candidates(held, 8'b1111_1110);
 
-      // the head and the request behind it go to the nearly full set
-      head = issue(0, read_req(later[HeldWays]));
-      void'(issue(0, fetch_add_req(later[HeldWays + 1], 0, 1)));
-      void'(issue(0, read_req(later[HeldWays + 2])));
+      // the head and the requests behind it go to lines that must wait
+      head = issue(0, read_req(blocked[0]));
+      for (int i = 1; i <= PortQueueDepth; i++)
+        void'(issue(0, i % 2 ? fetch_add_req(blocked[i % 3], 0, 1) : read_req(blocked[i % 3])));
       posted[0] = issue(0, fadd_req(reduced[0], ET_F32, 64'(F32_TWO), 8));
       posted[1] = issue(0, fadd_req(reduced[1], ET_F32, 64'(F32_TWO), 8));
       flush = issue(0, flush_req(reduced[0], 2 * LINE_BYTES));
       behind = issue(0, read_req(make_line(1, index % sets(), index + 1)));
 
-      // the other hosts keep sending to the set and to the other slice
-      for (int i = 0; i < HeldWays; i++) begin
-        void'(issue(1 + i % 7, fetch_add_req(later[i], 1, 1)));
+      // the other hosts keep sending to those lines and to the other slice
+      for (int i = 0; i < LOCK_TABLE_WAYS - 1; i++) begin
+        void'(issue(1 + i % 7, fetch_add_req(blocked[i % blocked.size()], 1, 1)));
         void'(issue(1 + (i + 3) % 7, read_req(make_line(1, i, 16'h5F00 + index))));
       end
 
@@ -102,9 +110,9 @@ class flush_behind_full_lock_set_test extends lam_progress_test;
       expect_memory_f32(reduced[0], F32_THREE, 8, "at the FLUSH response");
       expect_memory_f32(reduced[1], F32_THREE, 8, "at the FLUSH response");
       check(posted[1].accepted && first_return(held) != 0 && posted[1].accept_cycle > first_return(held),
-            "the posted add to slice 1 was not held behind the request waiting for the lock set");
+            "the posted add to slice 1 was not held behind the requests waiting for a lock entry");
       wait_quiet();
-      expect_rsp(head, ST_OK, -1, "held at the full lock set");
+      expect_rsp(head, ST_OK, -1, "held for a lock entry");
       expect_rsp(behind, ST_OK, 0, "behind the FLUSH");
       if (posted[1].accepted && head.accepted)
         note("held head accepted to slice 1 add accepted", int'(posted[1].accept_cycle - head.accept_cycle));
@@ -112,11 +120,12 @@ class flush_behind_full_lock_set_test extends lam_progress_test;
   endtask
 endclass
 
-// Host 0's granted misses fill a lock set in slice 1 and host 1's fill one
-// in slice 0. Each host then sends to the set that the other filled, with
-// requests to its own set's slice and a FLUSH queued behind. Neither host's
-// held head may wait on the other's held requests.
-class crossed_full_lock_sets_test extends lam_progress_test;
+// Host 0's granted misses take every lock candidate of a target line in
+// slice 1, and host 1's do so in slice 0. Each host then sends to the lines
+// that the other host's misses hold back, enough to fill its queue and
+// ingress register, with requests to the other slice and a FLUSH queued
+// behind. Neither host's held head may wait on the other's held requests.
+class crossed_lock_holds_test extends lam_progress_test;
   virtual task run();
     line_t filled[NUM_SLICES][$];
     line_t wanted[NUM_SLICES][$];
@@ -126,12 +135,10 @@ class crossed_full_lock_sets_test extends lam_progress_test;
 
     begin_test();
     set_latency(30);
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      lock_set_lines(filled[s], s, 5 + 4 * s, HeldWays);
-      lock_set_lines(wanted[s], s, 5 + 4 * s, 3);
-    end
+    for (int s = 0; s < NUM_SLICES; s++) lock_target(s, filled[s], wanted[s]);
 
-    // host 1 fills slice 0's set and host 0 fills slice 1's
+    // Host 1 fills slice 0's candidates and host 0 slice 1's. One host
+    // sends each slice's fillers, so they are taken in in order.
     set_latency(SlowCycles);
     send_reads(filled[0], 8'b0000_0010);
     send_reads(filled[1], 8'b0000_0001);
@@ -139,8 +146,9 @@ class crossed_full_lock_sets_test extends lam_progress_test;
     set_latency(30);
 
     for (int host = 0; host < 2; host++) begin
-      int unsigned wait_slice = host;  // the slice whose set the other host filled
-      foreach (wanted[wait_slice][i]) void'(issue(host, fetch_add_req(wanted[wait_slice][i], host, 1)));
+      int unsigned wait_slice = host;  // the slice whose candidates the other host filled
+      for (int i = 0; i <= PortQueueDepth; i++)
+        void'(issue(host, fetch_add_req(wanted[wait_slice][i % wanted[wait_slice].size()], host, 1)));
       own[host] = issue(host, fetch_add_req(make_line(1 - wait_slice, 2, 16'h5E00 + host), 0, 1));
       flush[host] = issue(host, flush_req(make_line(0, 2, 16'h5E00 + host), 2 * LINE_BYTES));
       last[host] = issue(host, read_req(make_line(1 - wait_slice, 3, 16'h5E10 + host)));
@@ -154,7 +162,7 @@ class crossed_full_lock_sets_test extends lam_progress_test;
     foreach (last[host]) expect_rsp(last[host], ST_OK, 0, "behind the FLUSH");
     foreach (own[host])
       check(own[host].accepted && own[host].accept_cycle > first_return(filled[host]),
-            $sformatf("host %0d: the request to slice %0d was not held behind the one waiting in slice %0d", host,
+            $sformatf("host %0d: the request to slice %0d was not held behind the ones waiting in slice %0d", host,
                       1 - host, host));
   endtask
 endclass
@@ -165,13 +173,14 @@ endclass
 // count free entries, so intake waits. A host with its reserve unused must
 // still complete once the rewrites answer, before the stopped hosts resume.
 class poison_holds_fill_request_buffer_test extends lam_progress_test;
-  localparam int unsigned PerLockSet = 5;
+  localparam int unsigned Failing = 70;
+  localparam int unsigned LockRoom = 3;  // lock candidates left to each failing line
   localparam int unsigned SlowResponse = 1500;
 
   virtual task run();
     line_t hot[$];
     line_t failing[$];
-    int unsigned per_lock_set[LOCK_SETS];
+    lam_lock_model entries = new();
     lam_probe reads[$];
     lam_probe reserve[$];
     longint unsigned start_cycle;
@@ -181,13 +190,10 @@ class poison_holds_fill_request_buffer_test extends lam_progress_test;
     set_latency(30);
     for (int i = 0; i < 2; i++) hot.push_back(make_line(0, i, 16'h5D00));
     foreach (hot[i]) void'(issue(0, fetch_add_req(hot[i], 0, 1)));
-    for (int index = 0; failing.size() < PerLockSet * (LOCK_SETS - 2); index++) begin
+    foreach (hot[i]) void'(entries.take(hot[i]));
+    for (int index = 0; failing.size() < Failing; index++) begin
       line_t line = make_line(0, index % sets(), 16'h5D10 + index / sets());
-      int unsigned lock_set = lock_set_of(line);
-      if (per_lock_set[lock_set] >= PerLockSet || lock_set inside {lock_set_of(hot[0]), lock_set_of(hot[1])})
-        continue;
-      per_lock_set[lock_set]++;
-      failing.push_back(line);
+      if (entries.admit(line, LockRoom)) failing.push_back(line);
     end
     wait_quiet();
 
@@ -230,7 +236,7 @@ endclass
 // A line's writes always fail while it holds host 0's reductions, and
 // waiters from every host queue on it. Host 0's FLUSH writes it back twice
 // and fails, so the slice enters containment while the waiters, a second
-// FLUSH and requests to a nearly full lock set are still in flight. All must
+// FLUSH and requests held for a lock entry are still in flight. All must
 // complete, and a reset in mid-traffic must end the containment.
 class containment_meets_flush_test extends lam_progress_test;
   virtual task run();
@@ -238,6 +244,7 @@ class containment_meets_flush_test extends lam_progress_test;
     line_t line;
     line_t held[$];
     line_t later[$];
+    bit apart;
     lam_probe flush[2];
     lam_probe waiters[$];
     lam_probe reader;
@@ -253,10 +260,16 @@ class containment_meets_flush_test extends lam_progress_test;
     void'(issue(0, fadd_req(line, ET_F32, 64'(F32_TWO), 8)));
     wait_quiet();
 
-    lock_set_lines(held, 0, lock_set_of(line) ^ 1, HeldWays);
-    lock_set_lines(later, 0, lock_set_of(line) ^ 1, 2);
-    fill_lock_set(held, 8'b1111_1100);
-    foreach (later[i]) void'(issue(1, fetch_add_req(later[i], 2, 1)));
+    // a target whose candidates are none of the failing line's
+    do begin
+      held.delete();
+      later.delete();
+      lock_target(0, held, later);
+      apart = 1'b1;
+      for (int w = 0; w < LOCK_TABLE_WAYS; w++) apart &= lock_row_of(later[0], w) != lock_row_of(line, w);
+    end while (!apart);
+    fill_candidates(held, 8'b1111_1100);
+    for (int i = 0; i < 2; i++) void'(issue(1, fetch_add_req(later[i], 2, 1)));
 
     env.mem.write_err_lines[line] = -1;
     flush[0] = issue(0, flush_req(line));
@@ -292,9 +305,8 @@ class containment_meets_flush_test extends lam_progress_test;
   endtask
 endclass
 
-// An extent update is written while requests to the extent wait at a nearly
-// full lock set, behind misses to the same extent that the update must
-// drain. The APB write must complete once those misses answer, and every
+// An extent update is written while requests to the extent wait for a lock
+// entry, behind misses to the same extent that the update must drain. The APB write must complete once those misses answer, and every
 // held request must then complete, checked against the new value.
 class extent_update_behind_held_test extends lam_progress_test;
   localparam int unsigned UpdateLimit = 3 * SlowCycles;
@@ -302,6 +314,7 @@ class extent_update_behind_held_test extends lam_progress_test;
   virtual task run();
     line_t held[$];
     line_t later[$];
+    line_t slow[$];
     lam_probe waiting[$];
     lam_probe flush;
     longint unsigned begin_cycle;
@@ -310,9 +323,16 @@ class extent_update_behind_held_test extends lam_progress_test;
     begin_test();
     open_extents(1, 1);
     set_latency(30);
-    lock_set_lines(held, 0, 11, HeldWays, 1);
-    lock_set_lines(later, 0, 11, 3, 1);
-    fill_lock_set(held, 8'b1111_1110);
+    lock_target(0, held, later, 1);
+    fill_candidates(held, 8'b1111_1110);
+
+    // The fillers fall in other extents, so two more slow misses are in
+    // extent 1 itself.
+    set_latency(SlowCycles);
+    for (int i = 0; i < 2; i++) slow.push_back(make_line(0, 4 + i, next_index++, 1));
+    foreach (slow[i]) void'(issue(2 + i, read_req(slow[i])));
+    foreach (slow[i]) wait_count(slow[i], "ar", 1);
+    set_latency(30);
 
     foreach (later[i]) waiting.push_back(issue(0, fetch_add_req(later[i], 0, 1)));
     waiting.push_back(issue(0, fetch_add_req(make_line(1, 4, 16'h5C00, 1), 0, 1)));
@@ -386,10 +406,11 @@ class response_stall_reserve_flush_test extends lam_progress_test;
   endtask
 endclass
 
-// Random traffic crowded into a few lock sets and cache sets of each slice,
-// with slow and failing memory, FLUSHes from every host, extent updates and
-// hosts that stop taking responses for a while. Each round must quiesce and
-// every response and the memory image must match the model.
+// Random traffic crowded onto the lock candidates of two lines and onto a
+// few cache sets of each slice, with slow and failing memory, FLUSHes from
+// every host, extent updates and hosts that stop taking responses for a
+// while. Each round must quiesce and every response and the memory image
+// must match the model.
 class progress_storm_test extends lam_progress_test;
   localparam int unsigned Rounds = 6;
 
@@ -406,8 +427,13 @@ class progress_storm_test extends lam_progress_test;
     open_extents(1, 1);
     for (int s = 0; s < NUM_SLICES; s++) begin
       line_t crowded[$];
-      for (int lock_set = 2 * s; lock_set < 2 * s + 2; lock_set++)
-        lock_set_lines(crowded, s, lock_set, 12 * (lock_set - 2 * s + 1));
+      for (int target = 0; target < 2; target++) begin
+        line_t line = fresh_line(s);
+        crowded.push_back(line);
+        for (int choice = 1; choice < 12 * (target + 1); choice++)
+          crowded.push_back(lock_neighbour(line, LOCK_TABLE_WAYS - 1, choice));
+      end
+      open_extents_of(crowded);
       foreach (crowded[i]) lines.push_back(crowded[i]);
       for (int i = 0; i < 40; i++) lines.push_back(make_line(s, i % 3, 16'h5A00 + i, i % 2));
     end
@@ -489,8 +515,8 @@ endclass
 
 function automatic lam_test create_progress_test(string name);
   case (name)
-    "flush_behind_full_lock_set": begin flush_behind_full_lock_set_test t = new(); return t; end
-    "crossed_full_lock_sets": begin crossed_full_lock_sets_test t = new(); return t; end
+    "flush_behind_lock_hold": begin flush_behind_lock_hold_test t = new(); return t; end
+    "crossed_lock_holds": begin crossed_lock_holds_test t = new(); return t; end
     "poison_holds_fill_request_buffer": begin poison_holds_fill_request_buffer_test t = new(); return t; end
     "containment_meets_flush": begin containment_meets_flush_test t = new(); return t; end
     "extent_update_behind_held": begin extent_update_behind_held_test t = new(); return t; end
