@@ -8,7 +8,7 @@ DV_TESTS := \
   issue_distance one_line_eight_hosts one_host_spacing write_to_victim set_pressure hot_line \
   fill_error read_miss_error writeback_error \
   partial_write_poisoned writeback_error_write_queued read_errors_back_to_back persistent_write_errors \
-  request_errors extent_revoke lock_set_full host_cap response_stall reset_traffic registers \
+  request_errors extent_revoke lock_table_full host_cap response_stall reset_traffic registers \
   read_after_return_slot flush_racing_fold flush_racing_eviction flush_writeback_retry_eviction \
   read_behind_eviction poison_rewrite_partial_write write_data_by_slot flush_write_data_by_slot \
   flush_retry_ahead_of_held_write read_errors_without_write_slot writes_failing_twice write_miss_error \

@@ -43,7 +43,7 @@ package lam_test_pkg;
       "persistent_write_errors": begin persistent_write_errors_test t = new(); return t; end
       "request_errors": begin request_errors_test t = new(); return t; end
       "extent_revoke": begin extent_revoke_test t = new(); return t; end
-      "lock_set_full": begin lock_set_full_test t = new(); return t; end
+      "lock_table_full": begin lock_table_full_test t = new(); return t; end
       "host_cap": begin host_cap_test t = new(); return t; end
       "response_stall": begin response_stall_test t = new(); return t; end
       "reset_traffic": begin reset_traffic_test t = new(); return t; end

@@ -48,45 +48,70 @@ class extent_revoke_test extends lam_test;
   endtask
 endclass
 
-// More lines locked at once than a lock set holds, and more than the whole
-// table holds, so intake must wait for a lock way.
-class lock_set_full_test extends lam_test;
-  virtual task run();
-    line_t same_set[$];
-    line_t many[$];
-    line_t fresh[$];
-    logic [APB_DATA_W-1:0] count;
+// More lines locked at once than their lock candidates hold, and more than
+// the whole table holds, so requests are held and intake must wait for a
+// lock entry.
+class lock_table_full_test extends lam_test;
+  localparam int unsigned LockFull = 9;
 
+  virtual task run();
+    line_t crowded[$];
+    line_t many[$];
+    line_t fillers[$];
+    line_t blocked[$];
+    line_t sharing[$];
+    line_t lines[$];
+    logic [APB_DATA_W-1:0] count;
+    logic [APB_DATA_W-1:0] opening;
+    logic [APB_DATA_W-1:0] closing;
+
+    // lines that share the rows of ways 0 to 6, so they compete for seven
+    // entries and a row of way 7 each
     start();
-    for (int index = 0; same_set.size() < 24; index++) begin
-      line_t line = make_line(0, index % 32, 2800 + index);
-      if (lock_set_of(line) == 5) same_set.push_back(line);
-    end
-    foreach (same_set[i]) send(i % NUM_HOSTS, i % 3 ? read_req(same_set[i]) : fetch_add_req(same_set[i], 0, 1));
-    foreach (same_set[i]) send((i + 3) % NUM_HOSTS, read_req(same_set[i]));
+    crowded.push_back(make_line(0, 5, 2800));
+    for (int choice = 1; crowded.size() < 24; choice++)
+      crowded.push_back(lock_neighbour(crowded[0], LOCK_TABLE_WAYS - 1, choice));
+    lock_fillers(make_line(0, 9, 3400), fillers, blocked);
+    sharing.push_back(blocked[0]);
+    for (int choice = 1; choice < 64; choice++) sharing.push_back(lock_neighbour(blocked[0], LOCK_TABLE_WAYS - 1, choice));
+    lines = {crowded, sharing};
+    open_extents_of(lines);
+
+    foreach (crowded[i]) send(i % NUM_HOSTS, i % 3 ? read_req(crowded[i]) : fetch_add_req(crowded[i], 0, 1));
+    foreach (crowded[i]) send((i + 3) % NUM_HOSTS, read_req(crowded[i]));
     wait_quiet();
 
     // slow memory keeps every miss, and its lock, in flight
-    write_reg(counter_addr(0, 9), 0);
+    write_reg(counter_addr(0, LockFull), 0);
     env.mem.latency_min = 400;
     env.mem.latency_max = 420;
     for (int i = 0; i < 8 * 24; i++) many.push_back(make_line(0, i % 32, 3000 + i / 32));
     foreach (many[i]) send(i % NUM_HOSTS, read_req(many[i]));
     wait_quiet();
 
-    // The arbiter holds requests to a set that is nearly full, so the set
-    // fills only from the requests granted before it was flagged. Eight
-    // hosts sending misses to one lock set back to back give it more of
-    // those than it has ways.
-    for (int index = 0; fresh.size() < 32; index++) begin
-      line_t line = make_line(0, index % 32, 3400 + index);
-      if (lock_set_of(line) == 9) fresh.push_back(line);
-    end
-    foreach (fresh[i]) send(i % NUM_HOSTS, read_req(fresh[i]));
+    // Seven slow misses take ways 0 to 6 of a target's candidates, and the
+    // four lines that share every candidate then come from four hosts in
+    // one cycle. The arbiter sees occupancy one cycle old, so more than one
+    // of them passes it for the last free entry and intake must wait.
+    read_counter(0, LockFull, opening);
+    for (int i = 0; i < LOCK_TABLE_WAYS - 1; i++) send(i, read_req(fillers[i]));
+    wait_cycles(200);
+    send(0, read_req(blocked[0]));
+    send(1, read_req(fillers[LOCK_TABLE_WAYS - 1]));
+    send(2, read_req(blocked[1]));
+    send(3, read_req(blocked[2]));
+    wait_quiet();
+    read_counter(0, LockFull, closing);
+    $display("lock_full counter of slice 0: %0d cycles for four lines with one free entry", closing - opening);
+    check(closing != opening, "four lines sharing one free lock entry were taken in and intake never waited");
+
+    // eight hosts send the 64 lines that share the rows of ways 0 to 6 back
+    // to back, 23 entries in all
+    foreach (sharing[i]) send(i % NUM_HOSTS, read_req(sharing[i]));
     wait_quiet();
     env.mem.latency_min = 27;
     env.mem.latency_max = 50;
-    read_counter(0, 9, count);
+    read_counter(0, LockFull, count);
     $display("lock_full counter of slice 0: %0d cycles", count);
     check(count > 0, "192 lines locked at once and the lock table never reported full");
   endtask
