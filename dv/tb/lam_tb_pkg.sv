@@ -25,17 +25,6 @@ package lam_tb_pkg;
     return int'(line[5:1]) % sets;
   endfunction
 
-  // XOR fold of PA[40:7] to four bits
-  function automatic int unsigned lock_set_of(line_t line);
-    logic [3:0] set = '0;
-    for (int i = 1; i < LINE_ADDR_W; i += 4) begin
-      for (int b = 0; b < 4; b++) begin
-        if (i + b < LINE_ADDR_W) set[b] ^= line[i+b];
-      end
-    end
-    return int'(set);
-  endfunction
-
   // LOCK TABLE INDEXING
   // Way w finds a line's row by folding the nine four-bit chunks of PA[40:7]
   // over GF(16), chunk k weighted by alpha^(w*k).

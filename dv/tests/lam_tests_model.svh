@@ -881,14 +881,14 @@ endclass
 class read_errors_without_write_slot_test extends lam_model_test;
   localparam int unsigned RequestSlots = WR_SLOTS - WB_RESERVED_SLOTS;
   localparam int unsigned Failing = 64;
-  localparam int unsigned LocksPerSet = 6;
+  localparam int unsigned LockRoom = 2;  // lock candidates left to each held line
   localparam int unsigned SlowCycles = 600;
 
   virtual task run();
     line_t writes[$];
     line_t failing[$];
     line_t dirty[$];
-    int unsigned per_lock_set[LOCK_SETS];
+    lam_lock_model entries = new();
     lam_probe reads[$];
     lam_probe later[$];
     longint unsigned first_release = 0;
@@ -898,12 +898,10 @@ class read_errors_without_write_slot_test extends lam_model_test;
     begin_test();
     set_latency(30);
 
-    // every held line has a lock way free in its set
+    // every held line has lock candidates to spare
     for (int index = 0; writes.size() + failing.size() < RequestSlots + Failing; index++) begin
       line_t line = make_line(0, index % 32, 16'h2000 + index / 32);
-      int unsigned lock_set = lock_set_of(line);
-      if (per_lock_set[lock_set] >= LocksPerSet) continue;
-      per_lock_set[lock_set]++;
+      if (!entries.admit(line, LockRoom)) continue;
       if (writes.size() < RequestSlots) writes.push_back(line);
       else failing.push_back(line);
     end
@@ -985,7 +983,7 @@ class reserved_write_slots_test extends lam_model_test;
   localparam int unsigned RequestSlots = WR_SLOTS - WB_RESERVED_SLOTS;
   localparam int unsigned Writes = 16;
   localparam int unsigned Failing = 64;
-  localparam int unsigned LocksPerSet = 6;
+  localparam int unsigned LockRoom = 2;  // lock candidates left to each held line
   localparam int unsigned SlowResponse = 800;
   localparam int unsigned EvictionLimit = 40;  // accept to the victim's AW
 
@@ -1002,7 +1000,7 @@ class reserved_write_slots_test extends lam_model_test;
     line_t writes[$];
     line_t failing[$];
     line_t dirty[$];
-    int unsigned per_lock_set[LOCK_SETS];
+    lam_lock_model entries = new();
     lam_probe reads[$];
     lam_probe miss;
     int unsigned most_held = 0;
@@ -1011,12 +1009,10 @@ class reserved_write_slots_test extends lam_model_test;
     begin_test();
     set_latency(30);
 
-    // every held line has a lock way free in its set
+    // every held line has lock candidates to spare
     for (int index = 0; writes.size() + failing.size() < Writes + Failing; index++) begin
       line_t line = make_line(0, index % 32, 16'h2600 + index / 32);
-      int unsigned lock_set = lock_set_of(line);
-      if (cache_set_of(line, cache_lines) == 9 || per_lock_set[lock_set] >= LocksPerSet) continue;
-      per_lock_set[lock_set]++;
+      if (cache_set_of(line, cache_lines) == 9 || !entries.admit(line, LockRoom)) continue;
       if (writes.size() < Writes) writes.push_back(line);
       else failing.push_back(line);
       requests.push_back(line);
@@ -1082,7 +1078,7 @@ class reserve_with_held_entries_test extends lam_model_test;
   localparam int unsigned Failing = 64;
   localparam int unsigned FailingHosts = 4;
   localparam int unsigned Waiters = 40;  // per host
-  localparam int unsigned LocksPerSet = 4;
+  localparam int unsigned LockRoom = 4;  // lock candidates left to each failing line, one fewer for the others
   localparam int unsigned SlowResponse = 2500;
   localparam int unsigned AnswerLimit = 300;  // cycles from issue to response
   localparam int unsigned LastHost = NUM_HOSTS - 1;
@@ -1090,7 +1086,7 @@ class reserve_with_held_entries_test extends lam_model_test;
   virtual task run();
     line_t failing[$];
     line_t own[$];
-    int unsigned per_lock_set[LOCK_SETS];
+    lam_lock_model entries = new();
     lam_probe reads[$];
     lam_probe waiters[$];
     lam_probe last[$];
@@ -1101,18 +1097,14 @@ class reserve_with_held_entries_test extends lam_model_test;
     begin_test();
     set_latency(30);
 
-    // failing lines and the last host's lines, with lock ways to spare
+    // failing lines and the last host's lines, with lock candidates to spare
     for (int index = 0; failing.size() + own.size() < Failing + HOST_RESERVE; index++) begin
       line_t line = make_line(0, index % 32, 16'h2900 + index / 32);
-      int unsigned lock_set = lock_set_of(line);
       if (failing.size() < Failing) begin
-        if (per_lock_set[lock_set] >= LocksPerSet) continue;
-        failing.push_back(line);
+        if (entries.admit(line, LockRoom)) failing.push_back(line);
       end else begin
-        if (per_lock_set[lock_set] > LocksPerSet) continue;
-        own.push_back(line);
+        if (entries.admit(line, LockRoom - 1)) own.push_back(line);
       end
-      per_lock_set[lock_set]++;
     end
 
     // failing READs answer at once, their rewrites wait for write responses
