@@ -80,7 +80,8 @@ DV_TESTS := \
   two_flushes_one_line_early \
   poison_rewrite_retry_early \
   fill_error_write_waiters_early \
-  flush_writeback_redirty_early
+  flush_writeback_redirty_early \
+  strided_read_misses
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

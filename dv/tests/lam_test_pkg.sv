@@ -18,6 +18,7 @@ package lam_test_pkg;
   `include "lam_tests_latency.svh"
   `include "lam_tests_progress.svh"
   `include "lam_tests_spec.svh"
+  `include "lam_tests_strides.svh"
 
   function automatic lam_test create_test(string name);
     case (name)
@@ -80,6 +81,7 @@ package lam_test_pkg;
     if (t == null) t = create_latency_test(name);
     if (t == null) t = create_progress_test(name);
     if (t == null) t = create_spec_test(name);
+    if (t == null) t = create_stride_test(name);
     if (t == null && name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_early") begin
       t = create_test(name.substr(0, name.len() - 7));
       if (t != null) t.early_memory = 1'b1;
