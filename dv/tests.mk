@@ -81,7 +81,8 @@ DV_TESTS := \
   poison_rewrite_retry_early \
   fill_error_write_waiters_early \
   flush_writeback_redirty_early \
-  strided_read_misses
+  strided_read_misses \
+  host_queue_other_slice
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

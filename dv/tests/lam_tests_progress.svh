@@ -475,6 +475,95 @@ class progress_storm_test extends lam_progress_test;
   endtask
 endclass
 
+// Host 0 streams READ hits to slice 1 with a READ to slice 0 after every
+// Spacing of them. In the second phase those slice-0 READs go to a cache set
+// that is held, which a miss raises after waiting 64 cycles for a way of a
+// set whose ways are all Filling. Fewer of them than the port's queue holds
+// wait there, so the host's rate at slice 1 must stay within RateMargin of
+// the first phase's, which had no hold.
+class host_queue_other_slice_test extends lam_progress_test;
+  localparam int unsigned Hits = 240;
+  localparam int unsigned Held = 6;
+  localparam int unsigned Spacing = 20;
+  localparam int unsigned FillCycles = 1500;  // keeps the set held through the stream
+  localparam real RateMargin = 0.05;
+  localparam int unsigned SetHold = 10;
+
+  line_t cached[16];
+
+  // Accepts per cycle of host 0's slice-1 READs, and the first accept cycle.
+  task automatic stream(int unsigned slice_set, output real rate, output longint unsigned first_accept,
+                        ref lam_probe aside[$]);
+    lam_probe hits[$];
+    for (int i = 0; i < Hits; i++) begin
+      hits.push_back(issue(0, read_req(cached[i % 16])));
+      if (i % Spacing == Spacing - 1 && aside.size() < Held) aside.push_back(issue(0, read_req(fresh_line(0, slice_set))));
+    end
+    foreach (hits[i]) while (!hits[i].accepted) step();
+    first_accept = hits[0].accept_cycle;
+    rate = real'(Hits) / real'(hits[$].accept_cycle - first_accept + 1);
+  endtask
+
+  virtual task run();
+    int unsigned set;
+    line_t filling[$];
+    lam_probe aside[$];
+    lam_probe late;
+    real rate[2];
+    longint unsigned first_accept;
+    logic [APB_DATA_W-1:0] raised;
+    logic [APB_DATA_W-1:0] value;
+
+    begin_test();
+    set_latency(30);
+    foreach (cached[i]) begin
+      cached[i] = make_line(1, i, 16'h5900);
+      void'(issue(1, fetch_add_req(cached[i], 0, 1)));
+    end
+    wait_quiet();
+
+    // NO HOLD
+    take_set(0, set);
+    stream(set, rate[0], first_accept, aside);
+    wait_quiet();
+    foreach (aside[i]) expect_rsp(aside[i], ST_OK, 0, "slice 0 without a hold");
+
+    // HELD SET
+    aside.delete();
+    take_set(0, set);
+    for (int i = 0; i <= CACHE_WAYS; i++) filling.push_back(fresh_line(0, set));
+    read_counter(0, SetHold, raised);
+    set_latency(FillCycles);
+    for (int i = 0; i < CACHE_WAYS; i++) void'(issue(1 + i % 7, fetch_add_req(filling[i], 0, 1)));
+    for (int i = 0; i < CACHE_WAYS; i++) wait_count(filling[i], "ar", 1);
+    set_latency(30);
+    late = issue(2, fetch_add_req(filling[CACHE_WAYS], 0, 1));
+    value = raised;
+    for (int waited = 0; value == raised && waited < 400; waited += 10) begin
+      step(10);
+      read_counter(0, SetHold, value);
+    end
+    check(value == raised + 1, $sformatf("set_hold rose by %0d while a miss waited for a set of Filling ways",
+                                         value - raised));
+
+    // the hold must outlast a stream sent at one request a cycle
+    stream(set, rate[1], first_accept, aside);
+    foreach (aside[i])
+      check(!aside[i].traced || aside[i].trace_cycle >= first_accept + Hits + Held,
+            $sformatf("slice 0 READ %0d took effect at %0d, within %0d cycles of the stream's start at %0d, so the set was not held throughout",
+                      i, aside[i].trace_cycle, Hits + Held, first_accept));
+    wait_quiet();
+    foreach (aside[i]) expect_rsp(aside[i], ST_OK, 0, "slice 0 in a held set");
+    expect_rsp(late, ST_OK, 0, "miss that held its set");
+
+    $display("host 0: %0.3f slice-1 READs per cycle without a hold, %0.3f with %0d READs waiting at the held set",
+             rate[0], rate[1], Held);
+    check(rate[1] >= (1.0 - RateMargin) * rate[0],
+          $sformatf("host 0 sent %0.3f slice-1 READs per cycle with a held set in slice 0 and %0.3f without, more than %0.0f%% lower",
+                    rate[1], rate[0], 100.0 * RateMargin));
+  endtask
+endclass
+
 // POISON REWRITE DATA
 
 // A READ miss answered with an error rewrites its line to memory poisoned.
@@ -521,6 +610,7 @@ function automatic lam_test create_progress_test(string name);
     "containment_meets_flush": begin containment_meets_flush_test t = new(); return t; end
     "extent_update_behind_held": begin extent_update_behind_held_test t = new(); return t; end
     "response_stall_reserve_flush": begin response_stall_reserve_flush_test t = new(); return t; end
+    "host_queue_other_slice": begin host_queue_other_slice_test t = new(); return t; end
     "poison_rewrite_keeps_line": begin poison_rewrite_keeps_line_test t = new(); return t; end
     "progress_storm": begin progress_storm_test t = new(); return t; end
     default: return null;
