@@ -14,6 +14,7 @@ class strided_read_misses_test extends lam_target_test;
   localparam int unsigned WindowCycles = 2000;
   localparam int unsigned MemoryCycles = 50;  // 150 ns at 3 ns
   localparam int unsigned LockFull = 9;
+  localparam int unsigned PhaseShift = 23;  // four extents, in PA[40:7]
   localparam real RateShare = 0.95;
   localparam real LockFullFactor = 2.0;
   localparam real LockFullShare = 0.01;
@@ -22,10 +23,12 @@ class strided_read_misses_test extends lam_target_test;
   longint unsigned reference_lock_full[NUM_SLICES];
 
   // Line i of slice s's stream. A stride of one line interleaves the
-  // slices, so each slice steps by one line of its own.
+  // slices, so each slice steps by one line of its own. Each phase has four
+  // extents of its own, after the random phase's extents 0 to 3, because
+  // the scoreboard's per-line sequence check cannot span a wrap of seq.
   function line_t stride_line(int unsigned slice, int unsigned i, int unsigned k);
     longint unsigned step = k == 0 ? 1 : longint'(1) << (k - 1);
-    longint unsigned index = 64'h1000 + i * step;
+    longint unsigned index = (longint'(k + 1) << PhaseShift) + 64'h1000 + i * step;
     return line_t'({index, 1'(slice)});
   endfunction
 
@@ -56,7 +59,7 @@ class strided_read_misses_test extends lam_target_test;
     longint unsigned cycles;
 
     read_back = 1'b0;
-    start(8);
+    start(4 * (Strides + 1));
     env.mem.set_answer_cycles(MemoryCycles, MemoryCycles);
 
     // RANDOM LINES
