@@ -306,8 +306,9 @@ class containment_meets_flush_test extends lam_progress_test;
 endclass
 
 // An extent update is written while requests to the extent wait for a lock
-// entry, behind misses to the same extent that the update must drain. The APB write must complete once those misses answer, and every
-// held request must then complete, checked against the new value.
+// entry, behind misses to the same extent that the update must drain. The
+// APB write must complete once those misses answer, and every held request
+// must then complete, checked against the new value.
 class extent_update_behind_held_test extends lam_progress_test;
   localparam int unsigned UpdateLimit = 3 * SlowCycles;
 
@@ -497,7 +498,8 @@ class host_queue_other_slice_test extends lam_progress_test;
     lam_probe hits[$];
     for (int i = 0; i < Hits; i++) begin
       hits.push_back(issue(0, read_req(cached[i % 16])));
-      if (i % Spacing == Spacing - 1 && aside.size() < Held) aside.push_back(issue(0, read_req(fresh_line(0, slice_set))));
+      if (i % Spacing == Spacing - 1 && aside.size() < Held)
+        aside.push_back(issue(0, read_req(fresh_line(0, slice_set))));
     end
     foreach (hits[i]) while (!hits[i].accepted) step();
     first_accept = hits[0].accept_cycle;
@@ -550,7 +552,7 @@ class host_queue_other_slice_test extends lam_progress_test;
     stream(set, rate[1], first_accept, aside);
     foreach (aside[i])
       check(!aside[i].traced || aside[i].trace_cycle >= first_accept + Hits + Held,
-            $sformatf("slice 0 READ %0d took effect at %0d, within %0d cycles of the stream's start at %0d, so the set was not held throughout",
+            $sformatf("slice 0 READ %0d took effect at %0d, within %0d cycles of the stream's start at %0d",
                       i, aside[i].trace_cycle, Hits + Held, first_accept));
     wait_quiet();
     foreach (aside[i]) expect_rsp(aside[i], ST_OK, 0, "slice 0 in a held set");
@@ -559,7 +561,7 @@ class host_queue_other_slice_test extends lam_progress_test;
     $display("host 0: %0.3f slice-1 READs per cycle without a hold, %0.3f with %0d READs waiting at the held set",
              rate[0], rate[1], Held);
     check(rate[1] >= (1.0 - RateMargin) * rate[0],
-          $sformatf("host 0 sent %0.3f slice-1 READs per cycle with a held set in slice 0 and %0.3f without, more than %0.0f%% lower",
+          $sformatf("host 0: %0.3f slice-1 READs per cycle with a held set in slice 0, %0.3f without, over %0.0f%% lower",
                     rate[1], rate[0], 100.0 * RateMargin));
   endtask
 endclass

@@ -73,7 +73,8 @@ class lock_table_full_test extends lam_test;
       crowded.push_back(lock_neighbour(crowded[0], LOCK_TABLE_WAYS - 1, choice));
     lock_fillers(make_line(0, 9, 3400), fillers, blocked);
     sharing.push_back(blocked[0]);
-    for (int choice = 1; choice < 64; choice++) sharing.push_back(lock_neighbour(blocked[0], LOCK_TABLE_WAYS - 1, choice));
+    for (int choice = 1; choice < 64; choice++)
+      sharing.push_back(lock_neighbour(blocked[0], LOCK_TABLE_WAYS - 1, choice));
     lines = {crowded, sharing};
     open_extents_of(lines);
 
