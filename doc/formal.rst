@@ -693,9 +693,9 @@ at a time with the commands of ``make formal``, after the write slots began to
 carry their posting hosts. Tools were Yosys 0.69, SBY 0.68, Bitwuzla 0.8.2 and
 Yices 2.7.0.
 
-With the new assertions bound, ``make test`` on the default build (seed 1)
-passed 63 of 64 runs. ``lock_set_full`` failed, and it fails in the same way
-on main without these changes.
+When these assertions were first bound, ``make test`` on the default build
+(seed 1) passed 63 of 64 runs. The one failure, ``lock_set_full`` (now
+``lock_table_full``), failed in the same way without the assertions.
 
 We checked the new harnesses with deliberate test faults, each one line
 changed in a copy of the unit that is not part of the repository. Each fault

@@ -8,7 +8,7 @@ DV_TESTS := \
   issue_distance one_line_eight_hosts one_host_spacing write_to_victim set_pressure hot_line \
   fill_error read_miss_error writeback_error \
   partial_write_poisoned writeback_error_write_queued read_errors_back_to_back persistent_write_errors \
-  request_errors extent_revoke lock_set_full host_cap response_stall reset_traffic registers \
+  request_errors extent_revoke lock_table_full host_cap response_stall reset_traffic registers \
   read_after_return_slot flush_racing_fold flush_racing_eviction flush_writeback_retry_eviction \
   read_behind_eviction poison_rewrite_partial_write write_data_by_slot flush_write_data_by_slot \
   flush_retry_ahead_of_held_write read_errors_without_write_slot writes_failing_twice write_miss_error \
@@ -29,8 +29,8 @@ DV_TESTS := \
   target_hit_latency target_hot_line target_stream target_accuracy posted_stream \
   plru_victims \
   plru_locked_handoff \
-  flush_behind_full_lock_set \
-  crossed_full_lock_sets \
+  flush_behind_lock_hold \
+  crossed_lock_holds \
   poison_holds_fill_request_buffer \
   containment_meets_flush \
   extent_update_behind_held \
@@ -89,7 +89,9 @@ DV_TESTS := \
   flush_failure_out_of_range \
   flush_failure_reset \
   flush_failure_before_wait_early \
-  flush_failure_reported_once_early
+  flush_failure_reported_once_early \
+  strided_read_misses \
+  host_queue_other_slice
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

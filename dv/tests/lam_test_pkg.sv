@@ -19,6 +19,7 @@ package lam_test_pkg;
   `include "lam_tests_progress.svh"
   `include "lam_tests_spec.svh"
   `include "lam_tests_flush_errors.svh"
+  `include "lam_tests_strides.svh"
 
   function automatic lam_test create_test(string name);
     case (name)
@@ -44,7 +45,7 @@ package lam_test_pkg;
       "persistent_write_errors": begin persistent_write_errors_test t = new(); return t; end
       "request_errors": begin request_errors_test t = new(); return t; end
       "extent_revoke": begin extent_revoke_test t = new(); return t; end
-      "lock_set_full": begin lock_set_full_test t = new(); return t; end
+      "lock_table_full": begin lock_table_full_test t = new(); return t; end
       "host_cap": begin host_cap_test t = new(); return t; end
       "response_stall": begin response_stall_test t = new(); return t; end
       "reset_traffic": begin reset_traffic_test t = new(); return t; end
@@ -83,6 +84,7 @@ package lam_test_pkg;
     if (t == null) t = create_progress_test(name);
     if (t == null) t = create_spec_test(name);
     if (t == null) t = create_flush_error_test(name);
+    if (t == null) t = create_stride_test(name);
     if (t == null && name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_early") begin
       t = create_test(name.substr(0, name.len() - 7));
       if (t != null) t.early_memory = 1'b1;
