@@ -33,11 +33,6 @@ package lam_pkg;
   localparam int unsigned LOCK_ROWS = 16;  // rows of each way
   localparam int unsigned LOCK_WAYS = 8;
   localparam int unsigned LOCK_ENTRIES = LOCK_ROWS * LOCK_WAYS;
-  // The rows were sets before the table was skewed, and the testbench still
-  // sizes its tables by the old name.
-  /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned LOCK_SETS = LOCK_ROWS;
-  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned LOCK_IDX_W = $clog2(LOCK_ENTRIES);
 
   localparam int unsigned CACHE_WAYS = 8;

@@ -71,11 +71,6 @@ package lam_tb_pkg;
     return int'(row);
   endfunction
 
-  // The row of way 0 is the release 1.0 lock set, the XOR fold of PA[40:7].
-  function automatic int unsigned lock_set_of(line_t line);
-    return lock_row_of(line, 0);
-  endfunction
-
   typedef int unsigned lock_candidates_t[LOCK_TABLE_WAYS];
 
   // entry way * LOCK_TABLE_ROWS + row for each way

@@ -308,13 +308,14 @@ class target_d0_issue_test extends lam_target_test;
     return req;
   endfunction
 
-  // An uncached line, the lines of one slice spread evenly over the lock sets
+  // An uncached line, the lines of one slice spread evenly over the rows of
+  // lock way 0
   function line_t write_line(int unsigned slice);
     line_t line;
     do begin
       line = make_line(slice, next_write[slice] % 32, 16'h6000 + next_write[slice] / 32);
       next_write[slice]++;
-    end while (lock_set_of(line) != writes[slice] % LOCK_SETS);
+    end while (lock_row_of(line, 0) != writes[slice] % LOCK_TABLE_ROWS);
     writes[slice]++;
     return line;
   endfunction
