@@ -8,6 +8,7 @@
 ../rtl/chk/lam_hport_chk.sv
 ../rtl/chk/lam_lcache_chk.sv
 ../rtl/chk/lam_lcache_issue_chk.sv
+../rtl/chk/lam_lcache_ready_chk.sv
 ../rtl/chk/lam_lock_chk.sv
 ../rtl/chk/lam_lock_mfifo_chk.sv
 ../rtl/chk/lam_mreq_chk.sv

@@ -35,6 +35,7 @@ slice/lam_lock.sv
 slice/lam_intake.sv
 slice/lam_lcache_tag.sv
 slice/lam_lcache_miss.sv
+slice/lam_lcache_ready.sv
 slice/lam_lcache_issue.sv
 slice/lam_lcache_pipe.sv
 slice/lam_lcache_retire.sv

@@ -125,27 +125,27 @@ module lam_mon_issue
 endmodule
 
 bind lam_lcache_issue lam_mon_issue #(
-    .WAIT_STAGES(WAIT_STAGES),
-    .WRITE_W    ($bits(lam_write_wait_t))
+    .WAIT_STAGES(lam_lcache_pkg::SPACING_WAIT_STAGES),
+    .WRITE_W    ($bits(lam_lcache_pkg::lam_write_wait_t))
 ) issue_mon (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .fifo_head_valid (fifo_valid),
-    .fifo_head       (fifo_head),
-    .fifo_storage    (ready_fifo.storage_q),
-    .fifo_read_ptr   (ready_fifo.read_ptr_q),
-    .fifo_store_count(ready_fifo.store_count_q),
-    .write_head_valid (write_valid),
-    .write_head       (write_head),
-    .write_storage    (write_fifo.storage_q),
-    .write_read_ptr   (write_fifo.read_ptr_q),
-    .write_store_count(write_fifo.store_count_q),
-    .wait_valid      (wait_valid_q),
-    .wait_owner      (wait_q),
-    .fp_valid        (pipe_issue_fp_valid),
-    .fp_entry        (pipe_issue_fp_entry),
-    .wr_can_req      (mreq_lcache_wr_can_req),
-    .rewrite_hold    (rewrite_hold_q),
-    .issue_valid     (issue_pipe_valid),
-    .issue_slot      (issue_pipe_slot)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .fifo_head_valid  (u_ready.fifo_valid),
+    .fifo_head        (u_ready.fifo_head),
+    .fifo_storage     (u_ready.ready_fifo.storage_q),
+    .fifo_read_ptr    (u_ready.ready_fifo.read_ptr_q),
+    .fifo_store_count (u_ready.ready_fifo.store_count_q),
+    .write_head_valid (u_ready.write_valid),
+    .write_head       (u_ready.write_head),
+    .write_storage    (u_ready.write_fifo.storage_q),
+    .write_read_ptr   (u_ready.write_fifo.read_ptr_q),
+    .write_store_count(u_ready.write_fifo.store_count_q),
+    .wait_valid       (u_ready.wait_valid_q),
+    .wait_owner       (u_ready.wait_q),
+    .fp_valid         (pipe_issue_fp_valid),
+    .fp_entry         (pipe_issue_fp_entry),
+    .wr_can_req       (mreq_lcache_wr_can_req),
+    .rewrite_hold     (rewrite_hold),
+    .issue_valid      (issue_pipe_valid),
+    .issue_slot       (issue_pipe_slot)
 );

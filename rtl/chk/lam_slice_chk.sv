@@ -149,7 +149,7 @@ bind lam_slice lam_slice_chk slice_chk (
     .slice_csr_trace_valid     (slice_csr_trace_valid),
     .slice_csr_trace           (slice_csr_trace),
     .intake_issue_err_valid    (intake_issue_err_valid),
-    .err_fifo_in_ready         (u_issue.err_fifo.in_ready),
+    .err_fifo_in_ready         (u_issue.u_ready.err_fifo.in_ready),
     .issue_miss_fill_valid     (issue_miss_fill_valid),
     .fill_fifo_in_ready        (u_miss.fill_queue.in_ready)
 );

@@ -1,4 +1,4 @@
-// Issue stage D0 of the data pipeline: ready FIFO, slot choice, spacing and state changes.
+// Issue stage D0 of the data pipeline: slot choice, spacing and state changes.
 module lam_lcache_issue
   import lam_pkg::*;
   import lam_lcache_pkg::*;
@@ -85,181 +85,53 @@ module lam_lcache_issue
     output logic      [DATA_W-1:0] issue_pipe_data
 );
 
-  localparam int unsigned ERR_DEPTH = 16;
-  localparam int unsigned ERR_COUNT_W = $clog2(ERR_DEPTH + 1);
-  // Intake takes a request only while this many error slots or fewer wait,
-  // which leaves room for every request in the intake stages.
-  localparam int unsigned ERR_ROOM = ERR_DEPTH / 2;
-  localparam int unsigned WAIT_STAGES = 4;  // cycles from a four-stage producer to its consumer
-  localparam int unsigned PASS_MAX = 3;  // cycles in a row that the FIFO head may give way
-  localparam int unsigned WRITE_PORTS = 4;  // arrival ports that can carry a request write
-
-  // Request write waiting for a write slot. It reads no cache entry, so the
-  // entry fields of its owner are dropped.
-  typedef struct packed {
-    logic                  poison_wb;
-    logic [LOCK_IDX_W-1:0] lock;
-    logic [RBUF_IDX_W-1:0] rbuf;
-    lam_kind_t             kind;
-  } lam_write_wait_t;
-
-  // READY FIFO
-  // Port 1 carries the successor of a final slot issued here, or this
-  // stage's own push back of a head that cannot issue yet. The two never
-  // happen in one cycle. Port 4 takes an owner leaving the spacing wait
-  // line without issuing. Request writes (WRITE misses and poison rewrites)
-  // arriving on ports 0 to 3 go to the write queue instead.
-  logic [4:0] ready_push;
-  lam_ready_t [4:0] ready_push_data;
-  logic [4:0] fifo_push;
-  logic [WRITE_PORTS-1:0] write_push;
-  lam_write_wait_t [WRITE_PORTS-1:0] write_push_data;
-  logic own_push;
-  lam_ready_t own_push_data;
-  logic fifo_valid;
-  lam_ready_t fifo_head;
-  logic ready_valid;
-  lam_ready_t ready_head;
-  logic ready_pop;
-  logic [$clog2(LOCK_ENTRIES+2)-1:0] unused_ready_count;
-
-  logic issue_route_ready;
-  logic release_route_ready;
-  logic successor_spaced;
-  logic wait_push;
-  lam_ready_t wait_push_data;
-  logic [WAIT_STAGES-1:0] wait_valid_q;
-  lam_ready_t [WAIT_STAGES-1:0] wait_q;
-  logic wait_take_q;
-  logic wait_leave;
-  logic [1:0] passed_q;
-  logic [1:0] passed_next;
-
-  assign issue_route_ready = to_ready(lock_issue_route.cached, lock_issue_route.kind.cls);
-  assign release_route_ready = to_ready(lock_release_route.cached, lock_release_route.kind.cls);
-
-  assign ready_push[0] = intake_issue_ready_valid;
-  assign ready_push_data[0] = intake_issue_ready;
-  assign ready_push[1] = own_push
-      || (lock_issue_route_valid && issue_route_ready && !successor_spaced);
-  assign ready_push_data[1] = own_push ? own_push_data : '{
-          poison_wb: 1'b0,
-          owner: lock_issue_route
-      };
-  assign ready_push[2] = lock_release_route_valid && release_route_ready;
-  assign ready_push_data[2] = '{poison_wb: 1'b0, owner: lock_release_route};
-  assign ready_push[3] = miss_issue_ready_valid;
-  assign ready_push_data[3] = miss_issue_ready;
-  assign ready_push[4] = wait_leave;
-  assign ready_push_data[4] = wait_q[WAIT_STAGES-1];
-
-  for (genvar port = 0; port < 5; port++) begin : gen_route
-    logic request_write;
-    assign request_write = ready_push_data[port].poison_wb || !ready_push_data[port].owner.cached;
-    if (port < WRITE_PORTS) begin : gen_write
-      assign fifo_push[port] = ready_push[port] && !request_write;
-      assign write_push[port] = ready_push[port] && request_write;
-      assign write_push_data[port] = '{
-              poison_wb: ready_push_data[port].poison_wb,
-              lock: ready_push_data[port].owner.lock,
-              rbuf: ready_push_data[port].owner.rbuf,
-              kind: ready_push_data[port].owner.kind
-          };
-    end else begin : gen_cached
-      // Only cached owners pass through the wait line.
-      logic unused_request_write;
-      assign unused_request_write = request_write;
-      assign fifo_push[port] = ready_push[port];
-    end
-  end
-
-  lam_lock_mfifo #(
-      .WIDTH($bits(lam_ready_t)),
-      .DEPTH(LOCK_ENTRIES),
-      .PORTS(5),
-      .INIT_INDEX(1'b0)
-  ) ready_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(fifo_push),
-      .push_data (ready_push_data),
-      .out_valid (fifo_valid),
-      .out_data  (fifo_head),
-      .pop       (ready_pop),
-      .count     (unused_ready_count)
-  );
-
-  // WRITE QUEUE
-  // A request write waits here, outside the ready FIFO, until a request
-  // write slot is free, so that it never reaches the FIFO head unable to
-  // issue. Every lock entry can be a request write at once, so the queue is
-  // as deep as the ready FIFO.
-  logic write_valid;
-  lam_write_wait_t write_head;
-  logic write_pop;
-  logic [$clog2(LOCK_ENTRIES+2)-1:0] unused_write_count;
-
-  lam_lock_mfifo #(
-      .WIDTH($bits(lam_write_wait_t)),
-      .DEPTH(LOCK_ENTRIES),
-      .PORTS(WRITE_PORTS),
-      .INIT_INDEX(1'b0)
-  ) write_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(write_push),
-      .push_data (write_push_data),
-      .out_valid (write_valid),
-      .out_data  (write_head),
-      .pop       (write_pop),
-      .count     (unused_write_count)
-  );
-
-  // ERROR SLOTS
-  logic err_valid;
+  // OWNERS
+  logic          ret_valid;
+  lam_mrd_ret_t  ret;
+  lam_rd_ctx_t   ret_ctx;
+  logic          err_valid;
   lam_err_slot_t err_head;
-  logic err_pop;
-  logic [ERR_COUNT_W-1:0] err_count;
-  logic unused_err_ready;
+  logic          ready_valid;
+  lam_ready_t    ready_head;
+  logic          rewrite_hold;
+  logic          sel_err;
+  logic          consider_ready;
+  logic          head_ok;
+  logic          head_fold;
+  logic          successor_spaced;
 
-  lam_fifo #(
-      .WIDTH($bits(lam_err_slot_t)),
-      .DEPTH(ERR_DEPTH),
-      .FALL_THROUGH(1'b0)
-  ) err_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (intake_issue_err_valid),
-      .in_ready (unused_err_ready),
-      .in_data  (intake_issue_err),
-      .out_valid(err_valid),
-      .out_ready(err_pop),
-      .out_data (err_head),
-      .count    (err_count)
+  lam_lcache_ready u_ready (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .intake_issue_ready_valid    (intake_issue_ready_valid),
+      .intake_issue_ready          (intake_issue_ready),
+      .lock_issue_route_valid      (lock_issue_route_valid),
+      .lock_issue_route            (lock_issue_route),
+      .lock_release_route_valid    (lock_release_route_valid),
+      .lock_release_route          (lock_release_route),
+      .miss_issue_ready_valid      (miss_issue_ready_valid),
+      .miss_issue_ready            (miss_issue_ready),
+      .intake_issue_err_valid      (intake_issue_err_valid),
+      .intake_issue_err            (intake_issue_err),
+      .issue_intake_err_space      (issue_intake_err_space),
+      .mreq_lcache_ret_valid       (mreq_lcache_ret_valid),
+      .mreq_lcache_ret             (mreq_lcache_ret),
+      .mreq_lcache_wr_can_req      (mreq_lcache_wr_can_req),
+      .ready_issue_ret_valid       (ret_valid),
+      .ready_issue_ret             (ret),
+      .ready_issue_err_valid       (err_valid),
+      .ready_issue_err             (err_head),
+      .ready_issue_owner_valid     (ready_valid),
+      .ready_issue_owner           (ready_head),
+      .ready_issue_rewrite_hold    (rewrite_hold),
+      .issue_ready_err_pop         (sel_err),
+      .issue_ready_owner_take      (consider_ready),
+      .issue_ready_owner_ok        (head_ok),
+      .issue_ready_owner_fold      (head_fold),
+      .issue_ready_successor_spaced(successor_spaced)
   );
 
-  assign issue_intake_err_space = (err_count <= ERR_COUNT_W'(ERR_ROOM));
-
-  // READ RETURN REGISTER
-  logic ret_valid_q;
-  lam_mrd_ret_t ret_q;
-  lam_rd_ctx_t ret_ctx;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ret_valid_q <= 1'b0;
-    end else begin
-      ret_valid_q <= mreq_lcache_ret_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mreq_lcache_ret_valid) begin
-      ret_q <= mreq_lcache_ret;
-    end
-  end
-
-  assign ret_ctx = lam_rd_ctx_t'(ret_q.ctx[$bits(lam_rd_ctx_t)-1:0]);
+  assign ret_ctx = lam_rd_ctx_t'(ret.ctx[$bits(lam_rd_ctx_t)-1:0]);
 
   // SPACING
   // A slot on an entry waits while a four-stage producer of that entry is
@@ -276,67 +148,12 @@ module lam_lcache_issue
     return clear;
   endfunction
 
-  // POISON REWRITE HOLD
-  // A poison rewrite writes the line that its return slot stores in the
-  // request RAM at D7. Every rewrite waits while a failed READ return is in
-  // D1 to D6, so that the rewrite's own D1 read comes after that store.
-  logic       read_ret_failed;
-  logic [4:0] rewrite_wait_q;
-  logic       rewrite_hold_q;
-
-  assign read_ret_failed = ret_valid_q && (ret_ctx.kind == RD_READ) && ret_q.err;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rewrite_wait_q <= '0;
-      rewrite_hold_q <= 1'b0;
-    end else begin
-      rewrite_wait_q <= {rewrite_wait_q[3:0], read_ret_failed};
-      rewrite_hold_q <= read_ret_failed || (rewrite_wait_q != '0);
-    end
-  end
-
   // CANDIDATES
-  // The write queue head is offered only when it can issue, and it takes
-  // turns with the FIFO head. Its offer depends on flops alone, which keeps
-  // the select in front of the cache-state read short.
-  logic write_can_issue;
-  logic write_turn_q;
-  logic write_take;
-  lam_ready_t write_ready;
-
-  assign write_can_issue = write_valid && mreq_lcache_wr_can_req
-      && !(write_head.poison_wb && rewrite_hold_q);
-  assign write_take = !wait_take_q && write_can_issue && (write_turn_q || !fifo_valid);
-  assign write_ready = '{
-          poison_wb: write_head.poison_wb,
-          owner: '{
-              lock: write_head.lock,
-              rbuf: write_head.rbuf,
-              kind: write_head.kind,
-              cached: 1'b0,
-              entry: '0
-          }
-      };
-
-  always_comb begin
-    ready_head = fifo_head;
-    if (wait_take_q) begin
-      ready_head = wait_q[WAIT_STAGES-1];
-    end else if (write_take) begin
-      ready_head = write_ready;
-    end
-  end
-
-  assign ready_valid = fifo_valid || wait_take_q || write_take;
-
   lam_evict_t evict;
   lam_owner_t head;
   logic evict_spaced;
   logic head_spaced;
   logic evict_ok;
-  logic head_fold;
-  logic head_ok;
 
   assign evict = miss_issue_evict;
   assign head = ready_head.owner;
@@ -346,7 +163,7 @@ module lam_lcache_issue
 
   // A read return never waits, so in its cycle the host lookup serves the
   // fill instead of the ready head.
-  assign issue_rbuf_host_idx = ret_valid_q ? ret_ctx.rbuf : head.rbuf;
+  assign issue_rbuf_host_idx = ret_valid ? ret_ctx.rbuf : head.rbuf;
 
   assign evict_spaced = spaced(pipe_issue_fp_valid, pipe_issue_fp_entry, evict.entry);
   assign head_spaced = spaced(pipe_issue_fp_valid, pipe_issue_fp_entry, head.entry);
@@ -376,7 +193,7 @@ module lam_lcache_issue
   // like a WRITE miss and leaves the reserved slots to evictions.
   always_comb begin
     if (ready_head.poison_wb) begin
-      head_ok = mreq_lcache_wr_can_req && !rewrite_hold_q;
+      head_ok = mreq_lcache_wr_can_req && !rewrite_hold;
     end else if (!head.cached) begin
       head_ok = mreq_lcache_wr_can_req;
     end else begin
@@ -387,35 +204,26 @@ module lam_lcache_issue
   // SELECTION
   // Read returns never wait. Evictions come next, then error slots and
   // ready owners in turn, and flush slots take the cycles left. A ready
-  // head that cannot issue goes to the back of the FIFO so that it does
-  // not block other lines. A flush slot that has waited long enough goes
-  // ahead of all but a read return.
+  // head that cannot issue is handed back to the owner queues. A flush slot
+  // that has waited long enough goes ahead of all but a read return.
   logic prefer_err_q;
   logic sel_ret;
   logic sel_flush_share;
   logic sel_evict;
-  logic sel_err;
-  logic consider_ready;
   logic sel_ready;
-  logic rotate;
   logic sel_flush;
 
-  assign sel_ret = ret_valid_q;
+  assign sel_ret = ret_valid;
   assign sel_flush_share = !sel_ret && flush_ok && flush_issue_urgent;
   assign sel_evict = !sel_ret && !sel_flush_share && evict_ok;
   assign sel_err = !sel_ret && !sel_flush_share && !sel_evict && err_valid
       && (prefer_err_q || !ready_valid);
   assign consider_ready = !sel_ret && !sel_flush_share && !sel_evict && !sel_err && ready_valid;
   assign sel_ready = consider_ready && head_ok;
-  assign rotate = consider_ready && !head_ok;
   assign sel_flush = sel_flush_share
       || (flush_ok && !sel_ret && !sel_evict && !sel_err && !sel_ready);
 
   assign issue_flush_take = sel_flush;
-
-  assign err_pop = sel_err;
-  assign ready_pop = consider_ready && !wait_take_q && !write_take;
-  assign write_pop = consider_ready && write_take;
   assign issue_miss_evict_pop = sel_evict;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -423,63 +231,6 @@ module lam_lcache_issue
       prefer_err_q <= 1'b0;
     end else if (sel_err || consider_ready) begin
       prefer_err_q <= !sel_err;
-    end
-  end
-
-  // The write queue and the FIFO head alternate while both could go.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_turn_q <= 1'b0;
-    end else if (consider_ready && !wait_take_q && write_can_issue && fifo_valid) begin
-      write_turn_q <= !write_take;
-    end
-  end
-
-  // SPACING WAIT LINE
-  // An owner that D0 knows to be spaced waits here instead of meeting the
-  // FIFO head while its entry is busy: the successor handed over at a
-  // four-stage final slot, and the owner of a fold slot. Four cycles after
-  // its producer it is offered to D0 ahead of the FIFO head, and if it does
-  // not issue then it joins the FIFO. The choice is registered so that it
-  // adds only a 2:1 select in front of the cache-state read. To keep the
-  // FIFO moving, its head gives way for at most PASS_MAX cycles in a row.
-  assign wait_push = (lock_issue_route_valid && issue_route_ready && successor_spaced)
-      || (sel_ready && head_fold);
-  assign wait_push_data = (sel_ready && head_fold) ? ready_head : '{
-          poison_wb: 1'b0,
-          owner: lock_issue_route
-      };
-  assign wait_leave = wait_valid_q[WAIT_STAGES-1] && !(wait_take_q && sel_ready);
-
-  always_comb begin
-    passed_next = '0;
-    if (wait_take_q && fifo_valid) begin
-      passed_next = passed_q + 1'b1;
-    end else if (wait_take_q) begin
-      passed_next = passed_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_valid_q <= '0;
-      wait_take_q  <= 1'b0;
-      passed_q     <= '0;
-    end else begin
-      wait_valid_q <= {wait_valid_q[WAIT_STAGES-2:0], wait_push};
-      wait_take_q  <= wait_valid_q[WAIT_STAGES-2] && (passed_next < 2'(PASS_MAX));
-      passed_q     <= passed_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wait_push) begin
-      wait_q[0] <= wait_push_data;
-    end
-    for (int stage = 1; stage < WAIT_STAGES; stage++) begin
-      if (wait_valid_q[stage-1]) begin
-        wait_q[stage] <= wait_q[stage-1];
-      end
     end
   end
 
@@ -494,7 +245,7 @@ module lam_lcache_issue
   logic [NUM_HOSTS-1:0] posting_host;
 
   assign posting_host = NUM_HOSTS'(1) << rbuf_issue_host;
-  assign ret_poisoned = ret_q.err || ret_q.poison;
+  assign ret_poisoned = ret.err || ret.poison;
   assign op_no_update = tag_issue_info.poison
       && ((head.kind.cls == CL_FETCH) || (head.kind.cls == CL_POSTED));
 
@@ -520,8 +271,6 @@ module lam_lcache_issue
     slot = '0;
     slot_valid = 1'b0;
     successor_spaced = 1'b0;
-    own_push = 1'b0;
-    own_push_data = fifo_head;
     issue_tag_update_valid = 1'b0;
     issue_tag_update = '{
         entry: head.entry,
@@ -568,24 +317,13 @@ module lam_lcache_issue
       slot.rbuf = ret_ctx.rbuf;
       slot.req_kind = ret_ctx.req_kind;
       slot.poison = ret_poisoned;
-      slot.mem_err = ret_q.err;
+      slot.mem_err = ret.err;
       issue_lock_final_lock = ret_ctx.lock;
       if (ret_ctx.kind == RD_READ) begin
-        // A READ answered with an error keeps its lock for the poison
-        // rewrite, which waits for a write slot in the write queue.
+        // A READ answered with an error keeps its lock and its request
+        // buffer entry for the poison rewrite.
         slot.kind = SLOT_READ_RET;
-        if (ret_q.err) begin
-          own_push = 1'b1;
-          own_push_data = '{
-              poison_wb: 1'b1,
-              owner: '{
-                  lock: ret_ctx.lock,
-                  rbuf: ret_ctx.rbuf,
-                  kind: ret_ctx.req_kind,
-                  cached: 1'b0,
-                  entry: '0
-              }
-          };
+        if (ret.err) begin
           issue_rbuf_hold_valid = 1'b1;
         end else begin
           issue_lock_final_valid = 1'b1;
@@ -733,13 +471,10 @@ module lam_lcache_issue
         issue_tag_hosts = '{entry: flush.entry, clear: 1'b1, set: '0};
       end
     end
-    if (rotate && !wait_take_q && !write_take) begin
-      own_push = 1'b1;
-    end
   end
 
   assign issue_pipe_valid = slot_valid;
   assign issue_pipe_slot  = slot;
-  assign issue_pipe_data  = ret_q.data;
+  assign issue_pipe_data  = ret.data;
 
 endmodule

@@ -10,6 +10,7 @@ package lam_lcache_pkg;
   localparam int unsigned CACHE_WAY_W = $clog2(CACHE_WAYS);
   localparam int unsigned CACHE_SET_W = CACHE_IDX_W - CACHE_WAY_W;  // set index field
   localparam int unsigned STAMP_W = 8;  // miss wait stamps, twice the hold threshold
+  localparam int unsigned SPACING_WAIT_STAGES = 4;  // D0 wait line, four-stage producer to consumer
 
   // REQUEST KIND
   // Decoded once at intake and carried with every reference to the request.
@@ -49,6 +50,15 @@ package lam_lcache_pkg;
     logic       poison_wb;
     lam_owner_t owner;
   } lam_ready_t;
+
+  // Write queue entry at D0: a request write waiting for a write slot. It
+  // reads no cache entry, so the entry fields of its owner are dropped.
+  typedef struct packed {
+    logic                  poison_wb;
+    logic [LOCK_IDX_W-1:0] lock;
+    logic [RBUF_IDX_W-1:0] rbuf;
+    lam_kind_t             kind;
+  } lam_write_wait_t;
 
   // Error slot waiting for the data pipeline
   typedef struct packed {
