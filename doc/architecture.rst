@@ -434,6 +434,12 @@ on flops alone, so the select in front of the cache-state read becomes a
 3:1 select with registered controls. While both could go, the write queue
 and the FIFO head take turns.
 
+D0 is built as two modules. lam_lcache_ready holds the ready FIFO, the
+write queue, the wait line, the error slots and the read return register,
+and offers D0 one owner per cycle by the turns above. lam_lcache_issue
+chooses the slot among that owner and the other sources, checks its spacing
+and makes its state, lock, tag and write-slot changes.
+
 With this, two FP lines that each take a slot every four cycles leave half
 of the cycles to owners of other lines, and a fold no longer holds up the
 owners behind its owner. The figure is measured by ``make test``
