@@ -14,7 +14,7 @@ specification. This note records how we build it.
 
 .. code-block:: text
 
-   lam_sarb ──> Intake 1..3 ──> lam_lock (lock entries, waiter lists, ready FIFO)
+   lam_sarb ──> Intake 1..3 ──> lam_lock (lock entries, waiter lists)
                   │   │                      │
             lam_xtbl  lam_rbuf               ▼
                                D0 issue <── read returns, writebacks, lam_flush
@@ -57,13 +57,14 @@ Units
        waiter next pointers and the request payload RAM
    * - lam_lock
      - 2
-     - 128 lock entries in 8 skewed ways of 16 rows, per-line waiter lists,
-       the ready FIFO and miss selection
+     - 128 lock entries in 8 skewed ways of 16 rows, per-line waiter lists
+       and miss selection
    * - lam_lcache
      - 2
      - 256 entries of 128 bytes in 32 sets of 8 ways, tags and states in
        flops, tree pseudo-LRU, the SECDED data RAM, and the data pipeline with
-       its spacing and forwarding control
+       its spacing and forwarding control. D0 takes owners from the ready FIFO
+       and the write queue of lam_lcache_ready
    * - lam_alu
      - 2
      - 16 lanes of 64 bits in four stages (D3 to D6), with lam_alu_int_lane,
