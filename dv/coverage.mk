@@ -6,7 +6,9 @@ COV_OUT := build/coverage
 COV_VERILATOR ?= verilator
 COV_MERGE ?= verilator_coverage
 COV_CC ?= cc
-COV_BUILDS := $(DV_ALL_BUILDS)
+# The default and minimal builds take both sides of every option, so they
+# alone are measured unless BUILD=all asks for every build.
+COV_BUILDS := $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),default min)
 COV_JOBS ?= $(DV_JOBS)
 COV_TIMEOUT ?= $(DV_TIMEOUT)
 COV_EXCLUSIONS := dv/coverage_exclusions.txt
