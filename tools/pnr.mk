@@ -7,6 +7,8 @@ PNR_OPTIONS := LAM_COMBINE LAM_HALF LAM_ECC LAM_CAS128 LAM_CACHE_LINES
 PNR_SDC := syn/lam.sdc
 PNR_CONFIG := syn/config.mk
 PNR_CORES ?= 4
+PNR_CLOCK_SKEW ?= 100
+PNR_CLOCK_SPREAD := 150
 PNR_EQUIV_WALL ?= 5400
 
 PNR_DIR := $(BUILD_DIR)/pnr
@@ -71,19 +73,28 @@ pnr-synth:
 
 # PLACE AND ROUTE
 # The stock flow runs on the layout tool, and takes the netlist as it is.
+# No flow variable of OpenROAD limits the skew of the tree, and with the
+# tool's default of a tenth of the period the RAM macros came out some 300 ps
+# ahead of the last registers. -max_skew holds the whole tree, macros
+# included, to PNR_CLOCK_SKEW, which leaves room for what routing and repair
+# add. It replaces the flow's CTS arguments, which the tool always applies.
+# PNR_ALIGN_VIRTUAL_CLOCKS has the virtual clock of the ports follow the
+# tree's own early and late arrival at each corner and step, in place of the
+# slow-corner figures in the constraints.
 pnr-layout:
 	@mkdir -p $(PNR_FLOW_DIR)
 	@echo "pnr: layout, logs in $(PNR_LOGS)"
 	@cd $(PNR_FLOW_DIR) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) FLOW_HOME=$(FLOW_HOME) \
 	  OPENROAD_EXE=$$(command -v $(PNR)) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
-	  NUM_CORES=$(PNR_CORES) finish >$(PNR_FLOW_DIR)/flow.log 2>&1 \
+	  NUM_CORES=$(PNR_CORES) CTS_ARGS='-max_skew $(PNR_CLOCK_SKEW)' PNR_ALIGN_VIRTUAL_CLOCKS=1 finish >$(PNR_FLOW_DIR)/flow.log 2>&1 \
 	  || { tail -n 20 $(PNR_FLOW_DIR)/flow.log >&2; echo "pnr: layout failed, see $(PNR_FLOW_DIR)/flow.log" >&2; exit 1; }
 
 # SIGN-OFF
-# Slacks at both corners and the unrouted nets come from the report that the
-# final step writes, the router's violations from its metrics. A figure that
-# is missing fails the check.
+# Slacks at both corners, the clock arrival at macros and registers and the
+# unrouted nets come from the report that the final step writes, the router's
+# violations from its metrics. A figure that is missing fails the check, and so
+# do macros and registers clocked more than PNR_CLOCK_SPREAD apart.
 pnr-signoff:
 	@report=$(PNR_REPORTS)/6_signoff.txt; metrics=$(PNR_LOGS)/5_2_route.json; \
 	test -s $$report || { echo "pnr: no sign-off report $$report" >&2; exit 1; }; \
@@ -91,11 +102,19 @@ pnr-signoff:
 	cat $$report; \
 	drc=$$(sed -n 's/.*"detailedroute__route__drc_errors": *\([0-9]*\).*/\1/p' $$metrics); \
 	echo "router violations $${drc:-missing}"; \
-	awk -v drc="$$drc" ' \
+	awk -v drc="$$drc" -v spread=$(PNR_CLOCK_SPREAD) ' \
 	  /^slack / { slacks++; if ($$5 < 0 || $$7 < 0) { print "pnr: negative " $$3 " slack at corner " $$2 > "/dev/stderr"; bad = 1 } } \
 	  /^unrouted_nets / { routed = 1; if ($$2 != 0) { print "pnr: " $$2 " unrouted nets" > "/dev/stderr"; bad = 1 } } \
+	  /^clock_arrival / { \
+	    if ($$7 != 0 || $$8 != "min") { print "pnr: " $$7 " of " $$5 " clock pins of kind " $$3 " without an arrival at corner " $$2 > "/dev/stderr"; bad = 1; next } \
+	    arrivals++; \
+	    if (!($$2 in first) || $$9 < first[$$2]) first[$$2] = $$9; \
+	    if (!($$2 in last) || $$11 > last[$$2]) last[$$2] = $$11 } \
 	  END { \
-	    if (slacks != 4 || !routed) { print "pnr: the sign-off report is incomplete" > "/dev/stderr"; bad = 1 } \
+	    for (corner in first) { \
+	      printf "clock arrival at corner %s from %.1f to %.1f ps, %.1f ps apart\n", corner, first[corner], last[corner], last[corner] - first[corner]; \
+	      if (last[corner] - first[corner] > spread) { print "pnr: clock arrival at macros and registers more than " spread " ps apart at corner " corner > "/dev/stderr"; bad = 1 } } \
+	    if (slacks != 4 || arrivals != 4 || !routed) { print "pnr: the sign-off report is incomplete" > "/dev/stderr"; bad = 1 } \
 	    if (drc == "") { print "pnr: no violation count in the router metrics" > "/dev/stderr"; bad = 1 } \
 	    else if (drc != 0) { print "pnr: " drc " router violations" > "/dev/stderr"; bad = 1 } \
 	    exit bad }' $$report
