@@ -78,16 +78,13 @@ pnr-synth:
 # ahead of the last registers. -max_skew holds the whole tree, macros
 # included, to PNR_CLOCK_SKEW, which leaves room for what routing and repair
 # add. It replaces the flow's CTS arguments, which the tool always applies.
-# PNR_ALIGN_VIRTUAL_CLOCKS has the virtual clock of the ports follow the
-# tree's own early and late arrival at each corner and step, in place of the
-# slow-corner figures in the constraints.
 pnr-layout:
 	@mkdir -p $(PNR_FLOW_DIR)
 	@echo "pnr: layout, logs in $(PNR_LOGS)"
 	@cd $(PNR_FLOW_DIR) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) FLOW_HOME=$(FLOW_HOME) \
 	  OPENROAD_EXE=$$(command -v $(PNR)) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
-	  NUM_CORES=$(PNR_CORES) CTS_ARGS='-max_skew $(PNR_CLOCK_SKEW)' PNR_ALIGN_VIRTUAL_CLOCKS=1 finish >$(PNR_FLOW_DIR)/flow.log 2>&1 \
+	  NUM_CORES=$(PNR_CORES) CTS_ARGS='-max_skew $(PNR_CLOCK_SKEW)' finish >$(PNR_FLOW_DIR)/flow.log 2>&1 \
 	  || { tail -n 20 $(PNR_FLOW_DIR)/flow.log >&2; echo "pnr: layout failed, see $(PNR_FLOW_DIR)/flow.log" >&2; exit 1; }
 
 # SIGN-OFF
