@@ -30,5 +30,11 @@ export DIE_AREA = 0 0 480 480
 export CORE_AREA = 2.16 2.16 477.84 477.84
 export PLACE_DENSITY = 0.50
 
+# CLOCK TREE
+# The flow's CTS variables set no limit on skew. Smaller sink clusters left
+# the RAM macros about 300 ps ahead of the last registers, as the default did,
+# so they stay at their defaults and the limit is passed with the layout
+# tool's own options (see tools/README.rst).
+
 # SIGN-OFF REPORT
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_signoff.tcl
