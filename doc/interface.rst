@@ -592,8 +592,7 @@ gives each error and what is seen afterwards.
    * - Writeback (eviction, flush or poison rewrite) answered SLVERR or
        DECERR
      - None of its own. A FLUSH waiting for it gets ``ST_MEM_ERR``, and so
-       does the next FLUSH of each host whose posted ops the line held (see
-       Flush)
+       does a FLUSH of each host that the writeback carries (see Flush)
      - The write is issued once more with the same AWID and data, full
        strobes and WUSER 1, and reads of the line stay held until it
        completes. The reissue has no trace record. Each failed attempt is
@@ -776,7 +775,7 @@ wait in that slice's queue while the host's requests to the other slice go
 on. Once the held slice's queue is full, the host's next request to that
 slice waits in the ingress register, and ``host_req_ready`` stays low for
 requests to either slice until the head is granted. The same applies while
-a slice is backpressured.
+the slice has stopped intake.
 
 No bound on the wait for ``host_req_ready`` is given, because every hold above
 lasts as long as the traffic that causes it. A host that stops taking
@@ -804,7 +803,8 @@ one way.
 
 A request matches the valid candidate entry that holds its line, and at most
 one can. Without a match it allocates the candidate of the lowest-numbered way
-whose candidate is free. An entry freed in the same cycle counts as free. If
+whose candidate is free. An entry freed in the same cycle counts as free and
+is not matched, so a request to its line allocates again. If
 none of the 8 candidates is free, the request waits at intake and stops the
 slice's intake until one frees, and each such cycle is counted in
 ``lock_full``.
@@ -812,9 +812,13 @@ slice's intake until one frees, and each such cycle is counted in
 The slice arbiter holds a host's queued request only while none of its 8
 candidates is free in an occupancy map of the 128 entries, which is one cycle
 old. Requests already past the arbiter can still take the last free
-candidate, so intake can still wait, though rarely. Each half of a FLUSH is
-held in the same way by the candidates of its own address. A held request
-holds the requests of its host to that slice behind it. Lock entry numbers
+candidate, so intake can still wait, though rarely. The arbiter does not see
+whether the line already has an entry, so a request to a line that has one
+is held the same way, and it matches or allocates when it reaches intake.
+Each half of a FLUSH is held in the same way by the candidates of its own
+address. FLUSH halves and requests with an intake error take no lock entry
+and never wait at intake for one. A held request holds the requests of its
+host to that slice behind it. Lock entry numbers
 are not visible at the ports.
 
 Cache replacement
@@ -907,7 +911,8 @@ host's later requests, until the earlier FLUSH's response is valid.
 The FLUSH completes once these all hold, in both slices:
 
 - Every posted op of the same host accepted before the FLUSH has entered its
-  line (whatever its address).
+  line (whatever its address). A posted op with an intake error enters no
+  line, and the FLUSH waits for its error record instead.
 - Every line in range that is Dirty, Accumulating or Folding when the walk
   reaches it has been folded if needed and written to memory, and the write
   response has returned. The line stays cached and is Clean.
@@ -957,23 +962,27 @@ when the line is poisoned and the op changes nothing. An entry's hosts are
 cleared when the entry is filled with a new line and when an eviction or walk
 writeback of its line issues. That writeback takes the hosts with it, so they
 stay with the write even if the entry holds another line before the write
-response returns. In the trace, a writeback carries the host of each posted
-op of its line whose ``TR_OP`` record comes before the writeback's
-``TR_WRITEBACK`` record and after the line's previous one, provided the line
-stayed cached in between (a Clean victim is dropped without a record, and its
-hosts with it). When either attempt of the writeback (the first write or its
+response returns. In the trace, the hosts that a writeback carries are
+those of the posted ops of its line whose ``TR_OP`` records (without an intake
+error) come before the writeback's ``TR_WRITEBACK`` record and after the
+line's previous one, provided the line stayed cached in between (a Clean
+victim is dropped without a record, and its hosts with it). These hosts are
+not the host field of the ``TR_WRITEBACK`` record. When either attempt of the writeback (the first write or its
 reissue) is answered with SLVERR or DECERR, the flags of those hosts are set.
 Poison rewrites and WRITE misses carry no hosts.
 
 A flag stays set until the host's next FLUSH completes in that slice. The
 half then reports it and clears it. The flag holds no address, so it is
 reported whatever line failed, also a line outside the FLUSH's range or one
-that the FLUSH never waited for. The error log keeps the address. A failure
-is reported once: when the FLUSH itself waited for the failed write, the same
-FLUSH reports and clears the flag, and the host's next FLUSH does not report
-it again. A failed attempt whose B is transferred 11 or more cycles before
-the half's ``TR_FLUSH`` record is on the trace port is reported by that half.
-A later one leaves the flag set for the host's next FLUSH. A half with the
+that the FLUSH never waited for. The error log keeps the address. A failed
+attempt of a write that carries the host, whose B is transferred 11 or more
+cycles before the half's ``TR_FLUSH`` record is on the trace port, is
+reported by that half. A later one leaves the flag set for the host's next
+FLUSH. A write that the FLUSH waits for has its B at least 11 cycles before
+the half's record, so a failure that the FLUSH itself waited for is reported
+by that FLUSH, which clears the flag, and the host's next FLUSH does not
+report it again. Each host that the write carries is told once, and every
+FLUSH that waited for the write reports it too. A half with the
 decode error neither reports nor clears the flag, and reset clears every
 flag.
 
