@@ -955,6 +955,12 @@ A half has ``ST_MEM_ERR`` in two cases, and ``ST_OK`` otherwise:
 - The failure flag of the FLUSH's host is set in the slice when the half
   completes.
 
+Because the end of the walk is not shown at the ports, a failed attempt of
+another writeback of the slice answered while the FLUSH is outstanding may or
+may not give ``ST_MEM_ERR`` by the first case. One answered before the FLUSH
+was accepted never does by the first case, and gives it by the second only
+if the write carries the FLUSH's host.
+
 Each slice has an 8-bit failure flag, one bit per host, and each cache entry
 records the hosts whose posted ops (integer and FP posted reductions, in
 every build) have entered its line. An op enters its line at its slot, also
