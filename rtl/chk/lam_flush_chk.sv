@@ -132,24 +132,27 @@ module lam_flush_chk
   assert property (completion |-> (flush_issue.status == ST_MEM_ERR)
       == (err_q[flush_issue.host] || failed_q[flush_issue.host]));
 
+  // The per-host terms are module-level vectors, because the coverage
+  // simulator's $past of a signal declared in a generate loop reads the
+  // first iteration's signal.
+  logic [NUM_HOSTS-1:0] host_completion;
+  logic [NUM_HOSTS-1:0] host_failure;
+
+  assign host_completion = completion ? (NUM_HOSTS'(1) << flush_issue.host) : '0;
+  assign host_failure = mreq_flush_wr_fail_valid ? mreq_flush_wr_fail_hosts : '0;
+
   for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_failed
-    logic host_completion;
-    logic host_failure;
-
-    assign host_completion = completion && (flush_issue.host == HOST_W'(host));
-    assign host_failure = mreq_flush_wr_fail_valid && mreq_flush_wr_fail_hosts[host];
-
     failed_from_slot_hosts_a :
-    assert property ($rose(failed_q[host]) |-> $past(host_failure));
+    assert property ($rose(failed_q[host]) |-> $past(host_failure[host]));
 
     failed_cleared_by_completion_a :
-    assert property ($fell(failed_q[host]) |-> $past(host_completion));
+    assert property ($fell(failed_q[host]) |-> $past(host_completion[host]));
 
     completion_clears_failed_a :
-    assert property (host_completion && !host_failure |=> !failed_q[host]);
+    assert property (host_completion[host] && !host_failure[host] |=> !failed_q[host]);
 
     failure_kept_at_completion_a :
-    assert property (host_failure |=> failed_q[host]);
+    assert property (host_failure[host] |=> failed_q[host]);
   end
 
   failed_reported_c :
