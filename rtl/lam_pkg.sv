@@ -52,6 +52,16 @@ package lam_pkg;
   localparam int unsigned RD_CTX_W = 32;
   localparam int unsigned WR_CTX_W = 32;
 
+  // SNOOP FILTER AND BACK-INVALIDATION
+  localparam int unsigned SFILT_SETS = 512;  // PA[15:7], full size
+  localparam int unsigned SFILT_WAYS = 8;
+  localparam int unsigned SFILT_WAY_W = $clog2(SFILT_WAYS);
+  localparam int unsigned RECALL_SLOTS = 8;
+  localparam int unsigned RECALL_IDX_W = $clog2(RECALL_SLOTS);
+  localparam int unsigned BI_SOURCES = LOCK_ENTRIES + RECALL_SLOTS;
+  localparam int unsigned BI_TIMEOUT_W = 16;
+  localparam logic [BI_TIMEOUT_W-1:0] BI_TIMEOUT_RESET = 16'd1024;
+
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
 
@@ -69,7 +79,9 @@ package lam_pkg;
     OP_MIN_P      = 4'd9,
     OP_MAX_P      = 4'd10,
     OP_FADD_P     = 4'd11,
-    OP_FLUSH      = 4'd12
+    OP_FLUSH      = 4'd12,
+    OP_READ_S     = 4'd13,
+    OP_EVICT      = 4'd14
   } lam_op_e;
 
   // Element types. Add, swap and CAS ignore signedness.
@@ -123,9 +135,29 @@ package lam_pkg;
     lam_status_e           status;
     logic                  poison;
     logic                  match;
+    logic                  grant;     // READ_S: the host may keep the line
     lam_fflags_t           flags;
     logic [DATA_W-1:0]     data;
   } lam_host_rsp_t;
+
+  // BACK-INVALIDATION MESSAGES
+  // The source is a lock entry, or with recall set a recall slot in
+  // index[RECALL_IDX_W-1:0]. gen flips each time the source sends BIs.
+  typedef struct packed {
+    logic                  slice;
+    logic                  recall;
+    logic [LOCK_IDX_W-1:0] index;
+    logic                  gen;
+  } lam_bi_id_t;
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line;     // PA[40:6]
+    lam_bi_id_t             id;
+  } lam_bi_t;
+
+  typedef struct packed {
+    lam_bi_id_t            id;
+  } lam_bi_ack_t;
 
   // SLICE INTAKE
   // One granted request from the slice arbiter to a slice.
@@ -257,21 +289,25 @@ package lam_pkg;
     lam_status_e            status;
     logic                   miss;     // the slot's data came from or went to memory
     logic                   poison;
+    logic                   grant;    // READ_S answered with the grant bit
     lam_fflags_t            flags;
   } lam_trace_t;
 
   // EVENTS AND ERRORS
-  typedef enum logic [2:0] {
-    ERR_DECODE     = 3'd0,
-    ERR_ACCESS     = 3'd1,
-    ERR_REQUEST    = 3'd2,
-    ERR_MEM_READ   = 3'd3,
-    ERR_MEM_WRITE  = 3'd4,
-    ERR_WRITEBACK  = 3'd5,
-    ERR_ECC_CORR   = 3'd6,
-    ERR_ECC_UNCORR = 3'd7
+  typedef enum logic [3:0] {
+    ERR_DECODE     = 4'd0,
+    ERR_ACCESS     = 4'd1,
+    ERR_REQUEST    = 4'd2,
+    ERR_MEM_READ   = 4'd3,
+    ERR_MEM_WRITE  = 4'd4,
+    ERR_WRITEBACK  = 4'd5,
+    ERR_ECC_CORR   = 4'd6,
+    ERR_ECC_UNCORR = 4'd7,
+    ERR_BI_TIMEOUT = 4'd8,
+    ERR_BI_STRAY   = 4'd9
   } lam_err_class_e;
-  localparam int unsigned NUM_ERR_CLASSES = 8;
+  localparam int unsigned NUM_ERR_CLASSES = 10;
+  localparam int unsigned NUM_ERR_PORTS = 5;  // per slice: intake, pipeline, read, write, BI
 
   typedef struct packed {
     lam_err_class_e        cls;
@@ -298,6 +334,11 @@ package lam_pkg;
     logic                  mem_write_err;
     logic                  writeback_err;
     logic                  contained;
+    logic                  bi_sent;         // BIs taken by the host ports
+    logic                  bi_timeout;      // pending BIs ended by their timeout
+    logic                  bi_stray;        // BI_ACKs that matched nothing
+    logic                  recall;          // recalls started
+    logic                  grant_refused;   // READ_S answered with grant clear
   } lam_slice_evt_t;
   localparam int unsigned NUM_EVENTS = $bits(lam_slice_evt_t);
 
@@ -309,6 +350,8 @@ package lam_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 16'h0014;
   localparam logic [APB_ADDR_W-1:0] REG_FFLAGS0 = 16'h0018;
   localparam logic [APB_ADDR_W-1:0] REG_FFLAGS1 = 16'h001C;
+  localparam logic [APB_ADDR_W-1:0] REG_BI_TIMEOUT = 16'h0020;
+  localparam logic [APB_ADDR_W-1:0] REG_BI_UNRESP = 16'h0024;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_LOG = 16'h0100;  // 16 bytes a class
   localparam logic [APB_ADDR_W-1:0] REG_COUNTERS = 16'h0200;  // 128 bytes a slice
   localparam logic [APB_ADDR_W-1:0] REG_EXTENT = 16'h8000;  // 4 bytes an extent
@@ -330,6 +373,12 @@ package lam_pkg;
 
   function automatic logic is_posted(lam_op_e op);
     return op inside {OP_ADD_P, OP_MIN_P, OP_MAX_P, OP_FADD_P};
+  endfunction
+
+  // Operations after which no host may keep an old copy of the line
+  function automatic logic changes_line(lam_op_e op);
+    return op inside {OP_WRITE, OP_FETCH_ADD, OP_FETCH_FADD, OP_SWAP, OP_FETCH_MIN, OP_FETCH_MAX,
+                      OP_CAS, OP_ADD_P, OP_MIN_P, OP_MAX_P, OP_FADD_P};
   endfunction
 
   function automatic logic is_fetching(lam_op_e op);
