@@ -947,6 +947,171 @@ Records of one slice are in issue order. The two slices serve disjoint
 lines, so their streams need no mutual order. The reference model replays
 each slice's records in order, and fold records mark where it must round.
 
+Back-invalidation
+-----------------
+
+Hosts may keep read-only copies of lines. A host asks for one with READ_S,
+and the response's grant bit says whether it may keep the data. Each slice
+tracks every granted copy in a snoop filter, and before an operation changes
+a line it sends a BI to every holder and waits until each has answered with a
+BI_ACK or timed out. Hosts never hold a writable copy, so a BI returns no
+data. The feature is build option LAM_BI.
+
+.. code-block:: text
+
+   Intake 1 ── filter row read ──> Intake 2: hit, way, holders, Recalling
+                                   reservation for a READ_S (victim choice)
+   lam_lock entry: hit, way, holders, reservation, recall wait, BI wait
+   owner turn (changing op, holders) ──> lam_bi_trk ──> per-host BI queues
+                                              ^            └─> lam_hport BI
+   filter victim with holders ──> recall slot ┘  <── BI_ACK by identifier
+
+Units
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Unit
+     - Contents
+   * - lam_sfilt
+     - Snoop filter of one slice. LAM_SFILT_SETS sets (512, or 64 in the
+       layout build) of 8 ways, indexed by PA[15:7] (PA[12:7] with 64 sets).
+       Each way has its own 1R1W RAM wrapper of one word a set, holding the
+       line tag and the 8-bit holder mask, so a mask write is a whole word
+       and needs no read. Valid, pinned and Recalling bits of every way and
+       a tree pseudo-LRU per set are in flops. The unit also keeps the eight
+       recall slots (victim set and way, the reserving lock entry and line)
+       and the extent walk.
+   * - lam_bi_trk
+     - BI tracker of one slice. 136 sources (128 lock entries and 8 recall
+       slots), each with a line, an 8-bit to-send mask, an 8-bit pending
+       mask, a generation bit and a timeout counter. It picks one BI per
+       cycle into small per-host queues toward the ports, matches BI_ACKs by
+       identifier, runs the timeouts and reports each source done
+   * - lam_lock
+     - Each entry gains the line's holder state while the line is locked: a
+       hit flag and way, the holder mask, a reservation flag, a recall wait
+       (with the recall slot) and a BI wait
+   * - lam_hport
+     - Per host, a BI output register fed from both slices' queues in turn,
+       and the BI_ACK input, held ready outside reset, steered to the slice
+       named in the identifier
+   * - lam_csr
+     - BI_TIMEOUT and BI_UNRESP registers, five new counters per slice and
+       two error classes. The unresponsive mask goes to both slices
+   * - lam_xtbl
+     - For an update that removes hosts, a filter walk in each slice between
+       the drain and the RAM write
+
+Filter lookup and reservation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Intake 1 presents the set of every request to the eight way RAMs, beside the
+lock rows and the tag set. Intake 2 compares the eight tags with the line and
+takes the hit way and its holder mask, less the hosts marked unresponsive. A
+way that is Recalling never hits, and the lookup reports its recall slot
+instead. The filter's write queue and its writes of the last two cycles are
+compared by set and way with the row, and the newest value wins, so a lookup
+sees every write made before it.
+
+When the request allocates a lock entry, the entry copies the lookup: hit
+and way (and the way is pinned), or the recall slot to wait for. When it
+appends, the entry already holds the line's state and the lookup is unused.
+
+A READ_S whose host is not marked reserves a way at intake if its lock entry
+has neither a hit nor a reservation. The reservation takes an invalid way, or
+else the pseudo-LRU victim among ways that are neither pinned nor Recalling.
+A victim without unmarked holders is taken at once. A victim with holders is
+marked Recalling and given a recall slot, and the reservation waits for the
+slot's end. With every way pinned or Recalling, or no recall slot free, the
+READ_S reserves nothing. The reservation, the pin of an allocation and a
+lookup in one cycle see each other's changes, because every change to the
+flops is made in one stage and the RAM writes go through the bypassed queue.
+
+Owners and holders
+~~~~~~~~~~~~~~~~~~
+
+An owner waits in its lock entry, outside the ready FIFO and the miss queue,
+while any of these holds. Every path that makes an owner (allocation at
+Intake 3, handoff at D0, release after a write response) checks them in the
+cycle it would route the owner, from the entry's flops.
+
+- The entry waits for a recall of its line (any opcode).
+- The operation changes the line (WRITE, fetching atomics, CAS, posted
+  reductions) and the holder mask, less marked hosts, is not zero. The entry
+  then asks lam_bi_trk for one BI per holder, and the done report clears the
+  mask.
+- The operation is a READ_S whose entry's reservation waits for a recall.
+
+When the wait ends, the owner is routed as it would have been: to the ready
+FIFO if its line is cached, else to the miss queue. An owner that needs no
+wait is routed in the same cycle as before, so no hit path gains a cycle.
+
+READ_S and EVICT are owners like any other. A READ_S slot is a READ slot.
+At its D0 it is granted if its host is not marked and the entry has a hit or
+a completed reservation, and then its host is added to the entry's mask and
+the entry has a hit. EVICT takes a slot that reads nothing, removes its host
+from the mask at D0, and is answered ST_OK with zero data. The grant travels
+with the slot to the response and the trace record.
+
+When a lock entry frees, its holder mask is written back to its way with the
+line's tag, and the way is unpinned. The write is dropped if the way no
+longer holds that line, and an empty mask invalidates the way.
+
+Recalls
+~~~~~~~
+
+A recall slot sends BIs for its victim line from source 128 + slot. When
+lam_bi_trk reports it done, the way passes to the reserving line with an
+empty mask and stays pinned, the reserving entry's reservation completes,
+and every entry waiting for that slot stops waiting.
+
+BI tracking and timeouts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A BI identifier is the slice, a recall flag, the lock entry or recall slot,
+and the source's generation bit, which flips each time the source asks for
+BIs. A source asks at most once at a time. Its timeout counter loads
+BI_TIMEOUT when it asks, which is the cycle its BIs count as queued. When a
+counter reaches zero every host still pending on that source has timed out:
+lam_bi_trk reports the hosts to lam_csr, which marks them in BI_UNRESP, logs
+ERR_BI_TIMEOUT with the host and line, and counts the event.
+
+When a host is marked, both slices clear its column in every to-send and
+pending mask. No further BI is sent to it, its bit is dropped from every
+holder mask as the mask is read, and its READ_S is not granted and reserves
+nothing. A BI_ACK whose identifier names no pending BI of that host (a late
+one, a stray one, or one with the old generation) is dropped, logged as
+ERR_BI_STRAY and counted.
+
+Each slice sends at most one BI per cycle. The tracker picks a host in turn
+among those whose queue has room, then the first source with a BI to send to
+it. A host that stops taking BIs fills only its own queue, and its pending
+sources still time out.
+
+Extent walk
+~~~~~~~~~~~
+
+An extent write that clears host bits starts, after the drain, a walk of each
+slice's filter. The walk takes the filter's read port from intake, one set per
+cycle, so intake holds for LAM_SFILT_SETS cycles and for any wait on a recall
+slot. Every valid way whose line is in the extent and whose mask has a
+removed host gets a recall of the removed hosts alone. The slice reports the
+walk done once every recall it started has ended, and lam_xtbl then writes
+the extent. No line of the extent is locked during the walk, because the
+drain has emptied them and the arbiter holds new requests to the extent.
+
+Reset and build option
+~~~~~~~~~~~~~~~~~~~~~~
+
+Reset clears the valid, pinned and Recalling bits, the recall slots, the
+tracker and BI_UNRESP. Hosts are reset with the engine and drop every copy.
+Without LAM_BI, READ_S and EVICT get a request error, the filter and tracker
+are not built, ``bi_valid`` and ``bi_ack_ready`` are held low, and the new
+registers read 0.
+
 Build options
 -------------
 
@@ -968,11 +1133,15 @@ configuration per build.
      - SECDED on the cache data, with its correction in D2
    * - LAM_CAS128
      - CAS.B128 over two lanes
+   * - LAM_BI
+     - READ_S, EVICT, the snoop filter, the BI tracker and the BI ports
    * - LAM_CACHE_LINES
      - 256 entries per slice, or 64 for the layout run of one slice
+   * - LAM_SFILT_SETS
+     - 512 filter sets per slice, or 64 for the layout run of one slice
 
 An operation that the build leaves out gets a request error at intake. The
-default build has all four options on and the minimal build has them all off.
+default build has all five options on and the minimal build has them all off.
 The accuracy target applies where LAM_COMBINE is on.
 
 Decisions
