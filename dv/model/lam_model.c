@@ -250,7 +250,9 @@ enum {
   OP_MIN_P = 9,
   OP_MAX_P = 10,
   OP_FADD_P = 11,
-  OP_FLUSH = 12
+  OP_FLUSH = 12,
+  OP_READ_S = 13,
+  OP_EVICT = 14
 };
 
 enum {
@@ -294,10 +296,11 @@ enum { MEM_OKAY = 0, MEM_ERROR = 1, MEM_CONTAINED = 2 };
 
 #define RSP_DATA_LSB 0
 #define RSP_FLAGS_LSB 512
-#define RSP_MATCH_BIT 517
-#define RSP_POISON_BIT 518
-#define RSP_STATUS_LSB 519
-#define RSP_TAG_LSB 522
+#define RSP_GRANT_BIT 517
+#define RSP_MATCH_BIT 518
+#define RSP_POISON_BIT 519
+#define RSP_STATUS_LSB 520
+#define RSP_TAG_LSB 523
 #define RSP_WORDS 17
 
 /* BIT VECTORS */
@@ -364,6 +367,7 @@ typedef struct {
   uint8_t data[LINE_BYTES];
   unsigned hosts;    /* posted ops entered since the fill or the last writeback */
   unsigned wb_hosts; /* taken by the last writeback */
+  unsigned holders;  /* recorded holders */
 } cache_line_t;
 
 typedef struct {
@@ -436,6 +440,8 @@ static struct {
   int half;
   int ecc;
   int cas128;
+  int bi;
+  unsigned marked; /* hosts marked unresponsive */
   uint16_t extent[NUM_EXTENTS];
   line_map_t memory;
   line_map_t lines;
@@ -525,6 +531,9 @@ static int legal(int op, int etype) {
     case OP_READ:
     case OP_WRITE:
       return 1;
+    case OP_READ_S:
+    case OP_EVICT:
+      return model.bi;
     case OP_FETCH_ADD:
       return etype == ET_S32 || etype == ET_U32 || etype == ET_S64 || etype == ET_U64;
     case OP_FETCH_FADD:
@@ -648,7 +657,7 @@ static int check_request(int host, const request_t *request) {
   if (request->addr >> POOL_ADDR_BITS) return ST_DECODE_ERR;
 
   if (!legal(request->op, request->etype)) return ST_REQUEST_ERR;
-  if (request->poison && request->op != OP_WRITE && request->op != OP_READ) return ST_REQUEST_ERR;
+  if (request->poison && (is_fetching(request->op) || is_posted(request->op))) return ST_REQUEST_ERR;
   if (is_fetching(request->op) && (request->addr & 63) % etype_bytes(request->etype))
     return ST_REQUEST_ERR;
   if (is_posted(request->op)) {
@@ -784,6 +793,7 @@ static void set_response(svBitVecVal *rsp, int tag, int status, int poison, int 
   memset(rsp, 0, RSP_WORDS * sizeof(svBitVecVal));
   if (data) vec_set_bytes(rsp, RSP_DATA_LSB, data, LINE_BYTES);
   vec_set(rsp, RSP_FLAGS_LSB, 5, flags);
+  vec_set(rsp, RSP_GRANT_BIT, 1, 0);
   vec_set(rsp, RSP_MATCH_BIT, 1, (uint64_t)match);
   vec_set(rsp, RSP_POISON_BIT, 1, (uint64_t)poison);
   vec_set(rsp, RSP_STATUS_LSB, 3, (uint64_t)status);
@@ -809,6 +819,17 @@ static void memory_write(uint64_t line, const request_t *request) {
   }
 }
 
+/* GRANTS */
+/* The grant comes from the record. A READ_S whose record comes nine or more cycles after its
+   host was marked must have grant 0, and the scoreboard replays the mark at that point. */
+static void take_grant(int host, uint64_t line, svBitVecVal *rsp) {
+  if ((model.marked >> host) & 1) {
+    model_error("READ_S of a marked host granted", line);
+    return;
+  }
+  vec_set(rsp, RSP_GRANT_BIT, 1, 1);
+}
+
 /* DPI API */
 void lam_model_reset(int combine, int half, int ecc, int cas128) {
   map_clear(&model.memory);
@@ -819,6 +840,8 @@ void lam_model_reset(int combine, int half, int ecc, int cas128) {
   model.ecc = ecc != 0;
   model.cas128 = cas128 != 0;
 }
+
+void lam_model_set_bi(int enabled) { model.bi = enabled != 0; }
 
 void lam_model_set_extent(int extent, int host_mask, int atomics_en) {
   model.extent[extent & (NUM_EXTENTS - 1)] =
@@ -844,7 +867,8 @@ void lam_model_mem_read(const svBitVecVal *line, svBitVecVal *data, int *poison)
   *poison = memory->unknown ? 2 : memory->poison;
 }
 
-void lam_model_op(int host, const svBitVecVal *req, int miss, int mem_err, svBitVecVal *rsp) {
+void lam_model_op(int host, const svBitVecVal *req, int miss, int mem_err, int grant,
+                  svBitVecVal *rsp) {
   request_t request = unpack_request(req);
   uint64_t line = (request.addr >> 6) & ((1ull << LINE_ADDR_BITS) - 1);
   int status = check_request(host, &request);
@@ -854,7 +878,12 @@ void lam_model_op(int host, const svBitVecVal *req, int miss, int mem_err, svBit
   int match = 0;
   int poisoned;
 
+  host &= NUM_HOSTS - 1;
   memset(ret, 0, sizeof(ret));
+  if (grant && (request.op != OP_READ_S || status != ST_OK)) {
+    model_error("grant bit on a record that is not a READ_S taken in", line);
+    grant = 0;
+  }
   if (request.op == OP_FLUSH) {
     model_error("FLUSH replayed as an operation", line);
     set_response(rsp, request.tag, ST_REQUEST_ERR, 0, 0, 0, NULL);
@@ -866,8 +895,14 @@ void lam_model_op(int host, const svBitVecVal *req, int miss, int mem_err, svBit
     return;
   }
 
+  if (request.op == OP_EVICT) {
+    if (miss) model_error("EVICT marked as a miss", line);
+    set_response(rsp, request.tag, ST_OK, 0, 0, 0, NULL);
+    return;
+  }
+
   /* lines that do not allocate */
-  if (miss && (request.op == OP_WRITE || request.op == OP_READ)) {
+  if (miss && (request.op == OP_WRITE || request.op == OP_READ || request.op == OP_READ_S)) {
     entry = refill(line, MEM_OKAY);
     entry->valid = 0;
     if (request.op == OP_WRITE) {
@@ -878,6 +913,7 @@ void lam_model_op(int host, const svBitVecVal *req, int miss, int mem_err, svBit
       poisoned = memory->poison || memory->unknown || mem_err != MEM_OKAY;
       set_response(rsp, request.tag, mem_err == MEM_ERROR ? ST_MEM_ERR : ST_OK, poisoned, 0, 0,
                    memory->data);
+      if (grant) take_grant(host, line, rsp);
     }
     return;
   }
@@ -892,6 +928,7 @@ void lam_model_op(int host, const svBitVecVal *req, int miss, int mem_err, svBit
 
   switch (request.op) {
     case OP_READ:
+    case OP_READ_S:
       memcpy(ret, entry->data, LINE_BYTES);
       flags = entry->sticky;
       entry->sticky = 0;
@@ -928,6 +965,7 @@ void lam_model_op(int host, const svBitVecVal *req, int miss, int mem_err, svBit
       break;
   }
   set_response(rsp, request.tag, status, poisoned, match, flags, ret);
+  if (grant) take_grant(host, line, rsp);
 }
 
 int lam_model_fold(const svBitVecVal *line) {
@@ -1058,3 +1096,31 @@ int lam_model_line_state(const svBitVecVal *line, svBitVecVal *data, svBitVecVal
 int lam_model_fflags(int slice) { return (int)model.fflags[slice & (NUM_SLICES - 1)]; }
 
 int lam_model_error_count(void) { return model.errors; }
+
+/* A record's effect on the holders of its line. Intake errors have none. */
+void lam_model_record(int host, const svBitVecVal *line, int op, int status, int grant) {
+  unsigned bit = 1u << (host & (NUM_HOSTS - 1));
+  cache_line_t *entry;
+
+  if (status == ST_DECODE_ERR || status == ST_ACCESS_ERR || status == ST_REQUEST_ERR) return;
+  entry = cache_line(line_arg(line));
+  if (op == OP_READ_S && grant) entry->holders |= bit;
+  if (op == OP_EVICT) entry->holders &= ~bit;
+  if (op == OP_WRITE || is_fetching(op) || is_posted(op)) entry->holders = 0;
+}
+
+void lam_model_bi_end(int host, const svBitVecVal *line) {
+  cache_line_t *entry = map_find(&model.lines, line_arg(line));
+  if (entry) entry->holders &= ~(1u << (host & (NUM_HOSTS - 1)));
+}
+
+int lam_model_holders(const svBitVecVal *line) {
+  cache_line_t *entry = map_find(&model.lines, line_arg(line));
+  return entry ? (int)entry->holders : 0;
+}
+
+void lam_model_mark(int host) { model.marked |= 1u << (host & (NUM_HOSTS - 1)); }
+
+void lam_model_unmark(int hosts) { model.marked &= ~((unsigned)hosts & 0xFFu); }
+
+int lam_model_marked(void) { return (int)model.marked; }

@@ -24,12 +24,15 @@ uint64_t lam_fp_minmax(int fmt, uint64_t a, uint64_t b, int is_max, unsigned *fl
 
 /* DPI API */
 /* Lines never written through lam_model_mem_write hold zeros with poison clear. mem_err of
-   lam_model_op: 0 OKAY, 1 SLVERR or DECERR, 2 OKAY while the slice is contained. */
+   lam_model_op: 0 OKAY, 1 SLVERR or DECERR, 2 OKAY while the slice is contained. grant is the
+   record's grant bit, which the response then carries if the model allows it. */
 void lam_model_reset(int combine, int half, int ecc, int cas128);
+void lam_model_set_bi(int enabled);
 void lam_model_set_extent(int extent, int host_mask, int atomics_en);
 void lam_model_mem_write(const svBitVecVal *line, const svBitVecVal *data, int poison);
 void lam_model_mem_read(const svBitVecVal *line, svBitVecVal *data, int *poison);
-void lam_model_op(int host, const svBitVecVal *req, int miss, int mem_err, svBitVecVal *rsp);
+void lam_model_op(int host, const svBitVecVal *req, int miss, int mem_err, int grant,
+                  svBitVecVal *rsp);
 int lam_model_fold(const svBitVecVal *line);
 int lam_model_writeback(const svBitVecVal *line, int flush, int host);
 void lam_model_poison_wb(const svBitVecVal *line);
@@ -41,5 +44,13 @@ int lam_model_flush(int host, int slice, const svBitVecVal *req, int wb_err, svB
 int lam_model_line_state(const svBitVecVal *line, svBitVecVal *data, svBitVecVal *touched);
 int lam_model_fflags(int slice);
 int lam_model_error_count(void);
+
+/* HOLDERS */
+void lam_model_record(int host, const svBitVecVal *line, int op, int status, int grant);
+void lam_model_bi_end(int host, const svBitVecVal *line);
+int lam_model_holders(const svBitVecVal *line);
+void lam_model_mark(int host);
+void lam_model_unmark(int hosts);
+int lam_model_marked(void);
 
 #endif

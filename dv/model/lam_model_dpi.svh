@@ -3,6 +3,7 @@
 // SETUP
 import "DPI-C" function void lam_model_reset(input int combine, input int half, input int ecc,
                                              input int cas128);
+import "DPI-C" function void lam_model_set_bi(input int enabled);
 import "DPI-C" function void lam_model_set_extent(input int extent, input int host_mask,
                                                   input int atomics_en);
 
@@ -16,8 +17,9 @@ import "DPI-C" function void lam_model_mem_read(input bit [34:0] line, output bi
 
 // TRACE REPLAY
 // mem_err: 0 OKAY, 1 SLVERR or DECERR, 2 OKAY but the slice was contained (read taken as poisoned)
+// grant: the record's grant bit, carried into the response if the model allows it
 import "DPI-C" function void lam_model_op(input int host, input bit [644:0] req, input int miss,
-                                          input int mem_err, output bit [529:0] rsp);
+                                          input int mem_err, input int grant, output bit [530:0] rsp);
 import "DPI-C" function int lam_model_fold(input bit [34:0] line);
 import "DPI-C" function int lam_model_writeback(input bit [34:0] line, input int flush,
                                                 input int host);
@@ -28,10 +30,22 @@ import "DPI-C" function int lam_model_wb_hosts(input bit [34:0] line);
 import "DPI-C" function void lam_model_flag_set(input int slice, input int hosts);
 import "DPI-C" function int lam_model_flag(input int slice);
 import "DPI-C" function int lam_model_flush(input int host, input int slice, input bit [644:0] req,
-                                            input int wb_err, output bit [529:0] rsp);
+                                            input int wb_err, output bit [530:0] rsp);
 
 // STATE
 import "DPI-C" function int lam_model_line_state(input bit [34:0] line, output bit [1023:0] data,
                                                  output bit [31:0] touched);
 import "DPI-C" function int lam_model_fflags(input int slice);
 import "DPI-C" function int lam_model_error_count();
+
+// HOLDERS
+// The recorded holders of each line, kept from the TR_OP records as they come: a granted READ_S
+// adds its host, an EVICT removes it and a changing operation removes every host. A recall BI
+// that ends removes its host. The marks only decide which grants the replay accepts.
+import "DPI-C" function void lam_model_record(input int host, input bit [34:0] line, input int op,
+                                              input int status, input int grant);
+import "DPI-C" function void lam_model_bi_end(input int host, input bit [34:0] line);
+import "DPI-C" function int lam_model_holders(input bit [34:0] line);
+import "DPI-C" function void lam_model_mark(input int host);
+import "DPI-C" function void lam_model_unmark(input int hosts);
+import "DPI-C" function int lam_model_marked();

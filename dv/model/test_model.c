@@ -5,7 +5,7 @@
 
 /* REQUEST AND RESPONSE PACKING */
 enum { READ = 0, WRITE = 1, FETCH_ADD = 2, FETCH_FADD = 3, SWAP = 4, CAS = 7, ADD_P = 8,
-       FADD_P = 11, FLUSH = 12 };
+       FADD_P = 11, FLUSH = 12, READ_S = 13, EVICT = 14 };
 enum { S32 = 2, S64 = 3, U8 = 4, F16 = 8, BF16 = 9, F32 = 10, F64 = 11, B128 = 12 };
 enum { OK = 0, DECODE_ERR = 1, ACCESS_ERR = 2, REQUEST_ERR = 3, MEM_ERR = 4 };
 
@@ -61,11 +61,12 @@ static void set_mask(request_t *req, int offset, int size) {
 
 static void set_poison(request_t *req) { put_bits(req->bits, 576, 1, 1); }
 
-static int rsp_status(const response_t *rsp) { return (int)get_bits(rsp->bits, 519, 3); }
-static int rsp_poison(const response_t *rsp) { return (int)get_bits(rsp->bits, 518, 1); }
-static int rsp_match(const response_t *rsp) { return (int)get_bits(rsp->bits, 517, 1); }
+static int rsp_status(const response_t *rsp) { return (int)get_bits(rsp->bits, 520, 3); }
+static int rsp_poison(const response_t *rsp) { return (int)get_bits(rsp->bits, 519, 1); }
+static int rsp_match(const response_t *rsp) { return (int)get_bits(rsp->bits, 518, 1); }
+static int rsp_grant(const response_t *rsp) { return (int)get_bits(rsp->bits, 517, 1); }
 static int rsp_flags(const response_t *rsp) { return (int)get_bits(rsp->bits, 512, 5); }
-static int rsp_tag(const response_t *rsp) { return (int)get_bits(rsp->bits, 522, 8); }
+static int rsp_tag(const response_t *rsp) { return (int)get_bits(rsp->bits, 523, 8); }
 
 static uint64_t rsp_data(const response_t *rsp, int offset, int size) {
   return get_bits(rsp->bits, 8 * offset, 8 * size);
@@ -82,7 +83,13 @@ static void expect(const char *what, uint64_t got, uint64_t expected) {
 
 static response_t op(int host, const request_t *req, int miss, int mem_err) {
   response_t rsp;
-  lam_model_op(host, req->bits, miss, mem_err, rsp.bits);
+  lam_model_op(host, req->bits, miss, mem_err, 0, rsp.bits);
+  return rsp;
+}
+
+static response_t op_granted(int host, const request_t *req, int miss, int mem_err) {
+  response_t rsp;
+  lam_model_op(host, req->bits, miss, mem_err, 1, rsp.bits);
   return rsp;
 }
 
@@ -426,6 +433,151 @@ static void test_empty_mask_fold(void) {
   expect("no accumulation without the option", (uint64_t)lam_model_error_count(), 0);
 }
 
+static void record(int host, uint64_t line, int op, int status, int grant) {
+  svBitVecVal address[2];
+  line_vec(address, line);
+  lam_model_record(host, address, op, status, grant);
+}
+
+/* READ_S returns the line like READ and EVICT changes nothing. */
+static void test_read_s(void) {
+  request_t req;
+  response_t rsp;
+  int poison;
+
+  setup(1, 1);
+  lam_model_set_bi(1);
+  memory_line(12, 0, 8, 0x1122334455667788ull, 0);
+  req = request(READ_S, 0, 0x300, 1);
+  rsp = op_granted(3, &req, 1, 0);
+  expect("read_s miss data", rsp_data(&rsp, 0, 8), 0x1122334455667788ull);
+  expect("read_s miss status", rsp_status(&rsp), OK);
+  expect("read_s grant", rsp_grant(&rsp), 1);
+
+  req = request(FADD_P, F64, 0x300, 2);
+  set_mask(&req, 8, 8);
+  set_data(&req, 8, 8, 0x7FF0000000000001ull);
+  op(0, &req, 1, 0);
+  req = request(READ_S, 0, 0x300, 3);
+  set_poison(&req);
+  rsp = op(2, &req, 0, 0);
+  expect("read_s ignores the request poison", rsp_status(&rsp), OK);
+  expect("read_s hit sees the change", rsp_data(&rsp, 8, 8), 0x7FF8000000000000ull);
+  expect("read_s returns the sticky flags", rsp_flags(&rsp), 0x10);
+  expect("read_s refused", rsp_grant(&rsp), 0);
+  req = request(READ, 0, 0x300, 4);
+  rsp = op(2, &req, 0, 0);
+  expect("sticky flags cleared by read_s", rsp_flags(&rsp), 0);
+
+  req = request(FADD_P, F64, 0x300, 5);
+  set_mask(&req, 8, 8);
+  set_data(&req, 8, 8, 0x7FF0000000000001ull);
+  op(0, &req, 0, 0);
+  req = request(EVICT, 11, 0x308, 6);
+  set_data(&req, 0, 8, 0xFFFF);
+  set_poison(&req);
+  rsp = op(3, &req, 0, 0);
+  expect("evict status", rsp_status(&rsp), OK);
+  expect("evict data", rsp_data(&rsp, 0, 8), 0);
+  expect("evict flags", rsp_flags(&rsp), 0);
+  expect("evict grant", rsp_grant(&rsp), 0);
+  expect("evict leaves memory", memory_read(12, 0, 8, &poison), 0x1122334455667788ull);
+  req = request(READ, 0, 0x300, 7);
+  rsp = op(1, &req, 0, 0);
+  expect("evict leaves the line", rsp_data(&rsp, 8, 8), 0x7FF8000000000000ull);
+  expect("evict leaves the sticky flags", rsp_flags(&rsp), 0x10);
+  expect("model errors", (uint64_t)lam_model_error_count(), 0);
+
+  /* read error: the grant does not depend on the status or poison */
+  req = request(READ_S, 0, 0x340, 8);
+  rsp = op_granted(0, &req, 1, 1);
+  expect("read_s miss error status", rsp_status(&rsp), MEM_ERR);
+  expect("read_s miss error poison", rsp_poison(&rsp), 1);
+  expect("read_s miss error granted", rsp_grant(&rsp), 1);
+
+  /* marks */
+  lam_model_mark(2);
+  expect("marked", (uint64_t)lam_model_marked(), 0x04);
+  req = request(READ_S, 0, 0x300, 9);
+  rsp = op_granted(2, &req, 0, 0);
+  expect("grant to a marked host reported", (uint64_t)lam_model_error_count(), 1);
+  expect("marked host not granted", rsp_grant(&rsp), 0);
+  lam_model_unmark(0x04);
+  rsp = op_granted(2, &req, 0, 0);
+  expect("grant after the mark is cleared", rsp_grant(&rsp), 1);
+
+  /* grants that no record may carry */
+  req = request(READ, 0, 0x300, 10);
+  op_granted(0, &req, 0, 0);
+  expect("grant on a READ reported", (uint64_t)lam_model_error_count(), 2);
+  req = request(READ_S, 0, 0x300, 11);
+  rsp = op_granted(4, &req, 0, 0);
+  expect("read_s of a host not in the mask", rsp_status(&rsp), ACCESS_ERR);
+  expect("grant with an intake error reported", (uint64_t)lam_model_error_count(), 3);
+  expect("no grant in the response", rsp_grant(&rsp), 0);
+}
+
+/* Grants add holders, EVICTs and ended recall BIs remove one, and a change removes every one. */
+static void test_holders(void) {
+  svBitVecVal address[2];
+
+  setup(1, 1);
+  lam_model_set_bi(1);
+  line_vec(address, 20);
+  record(1, 20, READ_S, OK, 1);
+  record(2, 20, READ_S, MEM_ERR, 1);
+  record(3, 20, READ_S, OK, 0);
+  record(4, 20, READ_S, ACCESS_ERR, 1);
+  expect("granted hosts", (uint64_t)lam_model_holders(address), 0x06);
+  record(2, 20, EVICT, OK, 0);
+  expect("evict", (uint64_t)lam_model_holders(address), 0x02);
+  record(1, 20, EVICT, REQUEST_ERR, 0);
+  expect("evict with an intake error", (uint64_t)lam_model_holders(address), 0x02);
+  record(5, 20, READ_S, OK, 1);
+  lam_model_bi_end(1, address);
+  expect("recall end", (uint64_t)lam_model_holders(address), 0x20);
+  lam_model_mark(5);
+  expect("a mark keeps the record", (uint64_t)lam_model_holders(address), 0x20);
+  record(0, 20, FETCH_ADD, ACCESS_ERR, 0);
+  record(0, 20, READ, OK, 0);
+  expect("no change", (uint64_t)lam_model_holders(address), 0x20);
+  record(0, 20, CAS, MEM_ERR, 0);
+  expect("change", (uint64_t)lam_model_holders(address), 0);
+  record(6, 20, READ_S, OK, 1);
+  record(0, 20, ADD_P, OK, 0);
+  expect("posted change", (uint64_t)lam_model_holders(address), 0);
+  expect("model errors", (uint64_t)lam_model_error_count(), 0);
+}
+
+static void test_read_s_errors(void) {
+  request_t req;
+
+  setup(1, 1);
+  lam_model_set_bi(1);
+  req = request(READ_S, 0, 1ull << 41, 1);
+  expect("read_s decode", status(0, &req, 0), DECODE_ERR);
+  req = request(EVICT, 0, 0x40, 1);
+  expect("evict host not in mask", status(4, &req, 0), ACCESS_ERR);
+  req = request(READ_S, 0, (1ull << 28) | 0x40, 1);
+  expect("read_s with atomics disabled", status(4, &req, 0), OK);
+  req = request(EVICT, 0, (1ull << 28) | 0x40, 1);
+  expect("evict with atomics disabled", status(4, &req, 0), OK);
+  req = request(EVICT, 7, 0x48, 1);
+  expect("evict ignores type and offset", status(0, &req, 0), OK);
+  req = request(15, 0, 0x40, 1);
+  expect("opcode 15", status(0, &req, 0), REQUEST_ERR);
+  expect("model errors", (uint64_t)lam_model_error_count(), 0);
+
+  setup(1, 1);
+  req = request(READ_S, 0, 0x40, 1);
+  expect("read_s without the option", status(0, &req, 0), REQUEST_ERR);
+  req = request(EVICT, 0, 0x40, 1);
+  expect("evict without the option", status(0, &req, 0), REQUEST_ERR);
+  req = request(READ_S, 0, 1ull << 41, 1);
+  expect("decode before request", status(0, &req, 0), DECODE_ERR);
+  expect("model errors", (uint64_t)lam_model_error_count(), 0);
+}
+
 int main(void) {
   test_errors();
   test_fetching();
@@ -437,6 +589,9 @@ int main(void) {
   test_flush();
   test_failure_flag();
   test_empty_mask_fold();
+  test_read_s();
+  test_holders();
+  test_read_s_errors();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }

@@ -84,6 +84,7 @@ class lam_scoreboard;
   bit half;
   bit ecc;
   bit cas128;
+  bit bi = lam_cfg_pkg::LAM_BI;
 
   int unsigned errors;
   int unsigned error_limit = 20;
@@ -245,6 +246,7 @@ class lam_scoreboard;
       diff = {diff, $sformatf(" status %s, expected %s", act.status.name(), exp.status.name())};
     if (act.poison !== exp.poison) diff = {diff, $sformatf(" poison %b, expected %b", act.poison, exp.poison)};
     if (act.match !== exp.match) diff = {diff, $sformatf(" match %b, expected %b", act.match, exp.match)};
+    if (act.grant !== exp.grant) diff = {diff, $sformatf(" grant %b, expected %b", act.grant, exp.grant)};
     if (act.flags !== exp.flags) diff = {diff, $sformatf(" flags %b, expected %b", act.flags, exp.flags)};
     if (!exp.poison) begin
       for (int i = 0; i < DATA_W / 64; i++) begin
@@ -306,6 +308,9 @@ class lam_scoreboard;
 
     if (rec.kind != TR_FLUSH && rec.line[0] != 1'(slice))
       fail($sformatf("trace %0d: line 0x%0h belongs to the other slice", slice, rec.line));
+    if (rec.grant && !(rec.kind == TR_OP && rec.op == OP_READ_S))
+      fail($sformatf("trace %0d: %s %s record of line 0x%0h with grant 1", slice, rec.kind.name(), rec.op.name(),
+                     rec.line));
 
     case (rec.kind)
       TR_OP: begin
@@ -332,7 +337,7 @@ class lam_scoreboard;
           ev.job = add_write_job(slice, TR_OP, rec.line);
         end else if (rec.miss) begin
           take_read(slice, rec.line, ev);
-          if (rec.op == OP_READ && ev.has_read && ev.read.resp[1]) owner_writes[rec.line]++;
+          if (rec.op inside {OP_READ, OP_READ_S} && ev.has_read && ev.read.resp[1]) owner_writes[rec.line]++;
         end
       end
       TR_FLUSH: begin
@@ -538,7 +543,7 @@ class lam_scoreboard;
           mem_err = ev.read.resp[1] ? 1 : ev.read.contained ? 2 : 0;
         end
         if (ev.job != null) mem_err = ev.job.final_resp[1];
-        lam_model_op(int'(ev.txn.host), ev.txn.req, int'(ev.rec.miss), mem_err, rsp);
+        lam_model_op(int'(ev.txn.host), ev.txn.req, int'(ev.rec.miss), mem_err, int'(ev.rec.grant), rsp);
         // A WRITE miss record carries the poison it sent to memory, which is
         // the request's own, and any other record the response's poison.
         if (ev.job != null) begin
@@ -783,6 +788,7 @@ class lam_scoreboard;
       flag_failures[s].delete();
     end
     lam_model_reset(int'(combine), int'(half), int'(ecc), int'(cas128));
+    lam_model_set_bi(int'(bi));
     model_errors = 0;
   endfunction
 
