@@ -182,6 +182,29 @@ is added here with the change that fixes it.
      - Severity
      - Fix
      - Covered by
+   * - R11
+     - Host 2 holds V, which has a filter way w and no lock entry. A READ_S
+       of A, in the same set, picks w as its victim, marks it Recalling and
+       sends a BI to host 2. A READ_S of V then allocates V's lock entry and
+       records a hit in w. The recall ends and A takes w. V's entry frees and
+       writes its mask over A's, so a later WRITE to A sends no BI to A's
+       holder, which keeps a stale copy.
+     - High
+     - A line found in a Recalling way counts as a filter miss, records no
+       way and waits for the recall's end. The way passes only to the line
+       that reserved it. Every mask write carries the line's tag and is
+       dropped when the way holds another line.
+     - Test ``bi_recalling_line``, *open*
+   * - R12
+     - Recall slot 3 sends a BI for V1 to host 6, which times out. The slot
+       is reused to recall V2, also held by host 6, with the same identifier.
+       Host 6's late BI_ACK for V1 ends the V2 recall, and V2 changes while
+       host 6 still holds it.
+     - High
+     - BI identifiers carry a generation bit that flips with each use of
+       the lock entry or slot. A host that times out is marked and gets no
+       further BIs, so at most one late BI_ACK per host can be in flight.
+     - Test ``bi_late_ack``, *open*
    * - R13
      - Host 3 posts to line A in cache entry e. e is evicted and refilled
        with line B before A's write response returns SLVERR. The failure
@@ -193,3 +216,34 @@ is added here with the change that fixes it.
        slot's set into a per-host flag. A FLUSH reports its host's flag as
        it completes and clears it.
      - Test ``flush_failure_refilled_entry``
+   * - R14
+     - Host 7 holds 2,000 lines and stops answering. Host 0 writes 96 of
+       them, each owner waits a whole timeout in its lock entry, the lock
+       table fills and every host stalls, once per line. With the timeout
+       counted from the BI's transfer, a host that also stopped taking BIs
+       would hang the slice.
+     - Medium
+     - The timeout counts from the BI request. The first timeout marks the
+       host in BI_UNRESP: its pending BIs end, it gets no further BIs, its
+       bit is left out of holder masks, its READ_S are not granted, and the
+       error is logged and raised. Software clears the mark after resetting
+       the host.
+     - Test ``bi_unresponsive_host``, *open*
+   * - R15
+     - A WRITE hands its line to a waiting READ_S whose line has no filter
+       way. The victim choice needs the set's tags, pins and LRU state, but
+       the filter's only read port serves Intake 1. Either intake loses
+       cycles that are not budgeted, or a stale row lets two lines take one
+       way.
+     - Medium
+     - The first READ_S of a locked line reserves its way at intake from the
+       row that intake has just read. Valid, pinned and Recalling bits and
+       the LRU state are in flops, and filter writes go through a bypassed
+       queue. The extent walk takes intake cycles, which the specification
+       states.
+     - Test ``bi_reserve_behind_write``, *open*
+
+The tests of R11, R12, R14 and R15 are still to be written. The cases B1 to
+B7 of the back-invalidation protocol model, with the directed tests they
+call for, are in the protocol model check note, section "Back-invalidation
+model".

@@ -8,7 +8,10 @@ against the extent table, ordered with the other accesses to its 64-byte line
 by the slice's lock table, executed on the slice's atomic cache and answered
 on the same host port. Each slice reaches memory through an AXI4 manager.
 Software sees an APB4 register block, and the testbench sees a commit trace of
-the data-pipeline slots of each slice.
+the data-pipeline slots of each slice. With LAM_BI, hosts may also keep
+read-only copies of lines. The engine records them in a snoop filter and
+invalidates them over a BI channel per host before a line changes (see
+Back-invalidation).
 
 This note states what is visible at those ports, enough to build the
 testbench and the reference model without the RTL. Where two requests can
@@ -60,7 +63,31 @@ the least significant end (``host_req[3]`` is host 3's request).
    * - ``host_rsp``
      - out
      - lam_host_rsp_t [7:0]
-     - Response payload (530 bits each)
+     - Response payload (531 bits each)
+   * - ``bi_valid``
+     - out
+     - [7:0]
+     - Back-invalidation (BI) valid, one bit per host
+   * - ``bi_ready``
+     - in
+     - [7:0]
+     - Host takes the BI
+   * - ``bi``
+     - out
+     - lam_bi_t [7:0]
+     - BI payload (45 bits each)
+   * - ``bi_ack_valid``
+     - in
+     - [7:0]
+     - BI_ACK valid
+   * - ``bi_ack_ready``
+     - out
+     - [7:0]
+     - High outside reset with LAM_BI, low without it
+   * - ``bi_ack``
+     - in
+     - lam_bi_ack_t [7:0]
+     - BI_ACK payload (10 bits each)
    * - ``axi_aw*``, ``axi_w*``, ``axi_b*``, ``axi_ar*``, ``axi_r*``
      - 
      - [1:0] and lam_axi_* [1:0]
@@ -94,7 +121,7 @@ the least significant end (``host_req[3]`` is host 3's request).
    * - ``trace``
      - out
      - lam_trace_t [1:0]
-     - Commit-trace record (83 bits each)
+     - Commit-trace record (84 bits each)
    * - ``irq``
      - out
      - 1
@@ -102,12 +129,15 @@ the least significant end (``host_req[3]`` is host 3's request).
 
 The valid/ready channels follow the AXI rules: a transfer happens in a cycle
 with valid and ready high, valid never waits for ready, and a payload is held
-stable while valid is high and ready low. The trace has no ready.
+stable while valid is high and ready low. The trace has no ready. The one
+exception is ``bi_valid``, which falls without a transfer when its host is
+marked unresponsive (see Unresponsive hosts).
 
 There is one clock and one reset. ``rst_n`` is asserted asynchronously and
 released through a synchronizer inside the block. While it is asserted all
 valid outputs, ``host_req_ready``, ``apb_pready``, ``axi_rready``,
-``axi_bready`` and ``irq`` are low. After release the extent table is cleared
+``axi_bready``, ``bi_ack_ready`` and ``irq`` are low, so no BI or BI_ACK is
+transferred in reset. After release the extent table is cleared
 (every host denied, atomics disabled), which takes one cycle per RAM word. No
 host request and no APB access is accepted until the clear is done:
 ``host_req_ready`` rises, and an APB access in progress completes, between
@@ -123,6 +153,17 @@ cached lines, with their accumulators and sticky flags, are lost, and a slot
 in the pipeline at the reset emits no trace record. What memory holds after
 the reset is up to the memory. If it keeps its contents, a line with a write
 outstanding at the reset may hold its old or its new data and poison.
+
+Reset also empties the snoop filter and clears BI_UNRESP, and the BIs in
+flight are dropped. Hosts are reset with the engine and must drop every copy
+they hold and every BI they have taken and not answered. With LAM_BI,
+``bi_ack_ready`` rises together with ``axi_rready`` and ``axi_bready``, at the
+third clock edge after ``rst_n`` is released, and stays high until the next
+reset. A BI_ACK presented in the first cycle after the release is therefore not
+transferred, and it waits under the channel rules. Once it is transferred it
+names no BI sent since the reset, so it is a stray (see BI identifiers). No BI
+is presented before the extent table clear is done, because only a granted
+READ_S records a holder.
 
 Terms
 -----
@@ -178,11 +219,33 @@ the ports show.
      - A FLUSH's pass over its slice's cache tags, see Flush
    * - Sticky flags
      - The five FP flags kept with each cached line, see Sticky flags
+   * - Changing operation
+     - WRITE, the fetching ops (FETCH_ADD, FETCH_FADD, SWAP, FETCH_MIN,
+       FETCH_MAX, CAS) and the posted ops (ADD_P, MIN_P, MAX_P, FADD_P), by
+       opcode alone. A failed CAS or an all-zero mask still counts. READ,
+       READ_S, EVICT, FLUSH and intake-error requests never change a line
+   * - Copy, holder
+     - A host keeps a copy of a line from a READ_S response with the grant
+       bit set. The host is then a holder of the line until it drops the copy
+   * - BI, BI_ACK
+     - A back-invalidation from the engine to a host, which tells the host to
+       drop its copy of one line, and the host's answer, see Back-invalidation
+   * - Snoop filter
+     - The per-slice record of holders, in sets of 8 ways. A way is pinned
+       while its line has a lock entry, and Recalling while a recall of its
+       line is in progress
+   * - Recall
+     - BIs for a line that no operation changes: the line leaves the filter
+       to make room for another, or an extent update removes hosts
+   * - Marked host
+     - A host whose bit is set in BI_UNRESP after a BI timed out
    * - Build options
-     - LAM_COMBINE, LAM_HALF, LAM_ECC and LAM_CAS128, see Build options
+     - LAM_COMBINE, LAM_HALF, LAM_ECC, LAM_CAS128 and LAM_BI, see Build
+       options
    * - Idle
-     - No request accepted at a host port and not yet answered there, no AXI
-       transaction outstanding and no APB access in progress
+     - No request accepted at a host port and not yet answered there, no BI
+       presented or waiting to be presented, no BI pending its BI_ACK or
+       timeout, no AXI transaction outstanding and no APB access in progress
 
 Host requests and responses
 ---------------------------
@@ -219,7 +282,7 @@ significant.
      - [511:0]
      - Line data, byte i in data[8i+7:8i]
 
-.. list-table:: lam_host_rsp_t (530 bits)
+.. list-table:: lam_host_rsp_t (531 bits)
    :header-rows: 1
    :widths: 14 14 72
 
@@ -227,17 +290,20 @@ significant.
      - Bits
      - Meaning
    * - ``tag``
-     - [529:522]
+     - [530:523]
      - Tag of the request
    * - ``status``
-     - [521:519]
+     - [522:520]
      - ``lam_status_e``
    * - ``poison``
-     - [518]
+     - [519]
      - The value read or operated on was poisoned
    * - ``match``
-     - [517]
+     - [518]
      - CAS compare succeeded
+   * - ``grant``
+     - [517]
+     - READ_S only: the host may keep the line (see The grant bit)
    * - ``flags``
      - [516:512]
      - nv [516], dz [515], of [514], uf [513], nx [512]
@@ -265,20 +331,21 @@ extent is PA[40:28].
    * - ``ST_ACCESS_ERR``
      - 2
      - Host not in the extent's mask, or an atomic or posted op to an extent
-       with atomics disabled
+       with atomics disabled. READ_S and EVICT are checked like READ
    * - ``ST_REQUEST_ERR``
      - 3
-     - Opcode or type not legal or not in this build, misaligned element,
-       partly masked element, poison set on an op other than WRITE, READ or
-       FLUSH
+     - Opcode or type not legal or not in this build (READ_S and EVICT
+       without LAM_BI), misaligned element, partly masked element, poison set
+       on an op other than WRITE, READ, READ_S, EVICT or FLUSH
    * - ``ST_MEM_ERR``
      - 4
      - The request's own memory access got SLVERR or DECERR
 
 The checks are made at intake in the order decode, request, access, and the
 first failing one gives the status. These three are the intake errors. A
-request with an intake error takes no lock, has no effect on the cache, memory
-or sticky flags, and its response has data, poison, match and flags zero.
+request with an intake error takes no lock, has no effect on the cache, memory,
+sticky flags or snoop filter, and its response has data, poison, match, grant
+and flags zero.
 ``ST_MEM_ERR`` is not an intake error. A request answered with it was ordered
 and executed like any other, and its response is given under Poison and
 errors. Codes 5 to 7 are never returned.
@@ -291,6 +358,8 @@ so ``host_req_ready`` stays low and the host's later requests wait, until the
 cycle after the earlier response has been transferred. Responses are matched
 by tag. The hit path takes 15 cycles: a request accepted in cycle 0
 to a cached line with no other traffic has its response valid in cycle 15.
+This holds for READ_S and EVICT too, and for a changing operation whose line
+has no holder, because the filter lookup and the holder check add no cycle.
 
 Operations
 ----------
@@ -355,9 +424,18 @@ Operations
      - 12
      - ignored
      - Reduction barrier and writeback of a range
+   * - ``OP_READ_S``
+     - 13
+     - ignored, with LAM_BI
+     - Returns the line, which the host may keep if the grant bit is set
+   * - ``OP_EVICT``
+     - 14
+     - ignored, with LAM_BI
+     - Tells the engine that the host has dropped its copy
 
-Opcodes 13 to 15 and the pairs not listed get ``ST_REQUEST_ERR``. So do
-CAS.B128 without LAM_CAS128 and FADD_P.BF16 or FADD_P.F16 without LAM_HALF.
+Opcode 15 and the pairs not listed get ``ST_REQUEST_ERR``. So do READ_S and
+EVICT without LAM_BI, CAS.B128 without LAM_CAS128 and FADD_P.BF16 or
+FADD_P.F16 without LAM_HALF.
 Add, swap and CAS ignore signedness. SWAP and CAS on F32 and F64 work on bits
 and raise no flags.
 
@@ -401,10 +479,13 @@ and raise no flags.
 Operand placement
 ~~~~~~~~~~~~~~~~~
 
-READ, WRITE and the posted ops address a whole line, and addr[5:0] is
-ignored.
+READ, READ_S, EVICT, WRITE and the posted ops address a whole line, and
+addr[5:0] is ignored. READ, READ_S and EVICT also ignore etype, mask and data.
 
-- READ returns the 64 bytes of the line.
+- READ and READ_S return the 64 bytes of the line.
+- EVICT reads and writes nothing. It has no AXI transaction, makes no fold,
+  leaves the line's cache state and sticky flags unchanged, and its record
+  has miss 0.
 - WRITE stores data byte i where mask bit i is set. An all-zero mask is legal
   and changes no data.
 - A posted op applies to the elements whose bytes are all set in the mask,
@@ -427,10 +508,14 @@ compares and stores 16 bytes.
      - data
      - match
      - flags
-   * - READ
+   * - READ, READ_S
      - The line
      - 0
      - Line's sticky flags, which are cleared
+   * - EVICT
+     - 0
+     - 0
+     - 0, sticky flags kept
    * - WRITE
      - 0
      - 0
@@ -448,9 +533,11 @@ compares and stores 16 bytes.
      - 0
      - OR of the sticky flags of the lines it wrote, see Flush
 
-The response's poison bit is set for a READ, fetching op or posted op whose
-line is poisoned, and is 0 for WRITE, FLUSH and intake errors. The request's
-poison bit is used only by WRITE. READ and FLUSH ignore it. The compare
+The response's poison bit is set for a READ, READ_S, fetching op or posted op
+whose line is poisoned, and is 0 for WRITE, EVICT, FLUSH and intake errors.
+The grant bit is 0 in every response but that of a READ_S (see The grant
+bit). The request's poison bit is used only by WRITE. READ, READ_S, EVICT and
+FLUSH ignore it. The compare
 of CAS is bitwise, so for F32 and F64 +0 and -0 differ and a NaN
 can match. Integer ops raise no flags. Only FETCH_FADD, FETCH_MIN.F*,
 FETCH_MAX.F*, FADD_P and the fold raise flags.
@@ -511,10 +598,11 @@ format, with RNE and the of, uf, nx and nv flags of any narrowing. A NaN
 becomes the storage format's canonical NaN. Untouched elements are returned unchanged
 and raise no flags. The fold's flags are ORed into the line's sticky flags,
 and the line is then a plain line. A fold happens before every request to an
-accumulating line except a FADD_P of the line's data format, and before its
-writeback. FADD_P.F64, FADD_P of one of the other two widened formats (F16 on
+accumulating line except a FADD_P of the line's data format and an EVICT, and
+before its writeback. FADD_P.F64, FADD_P of one of the other two widened formats (F16 on
 a BF16 line, for example), integer posted ops, READ, WRITE and fetching ops
-therefore fold first. FADD_P of the same format continues to accumulate. The
+therefore fold first, and so does READ_S. FADD_P of the same format
+continues to accumulate. The
 mask plays no part. A FADD_P with an all-zero mask makes a plain line
 accumulating with no element touched, and the later fold (a ``TR_FOLD`` record
 with flags 0) changes no bits. A request with an all-zero mask that is not a FADD_P of
@@ -534,7 +622,8 @@ memory:
 - Posted ops OR their flags, and the flags of their line's fold, into the
   line's sticky flags, and return none.
 - A fetching op returns its own flags ORed with the sticky flags and clears
-  them. READ returns the sticky flags and clears them. WRITE leaves them.
+  them. READ and READ_S return the sticky flags and clear them. WRITE and
+  EVICT leave them.
 - A FLUSH returns the OR of the sticky flags of the lines its walk wrote back
   and clears them.
 - When a line is evicted with sticky flags still set, they are ORed into its
@@ -613,6 +702,18 @@ gives each error and what is seen afterwards.
        without a fold and keeps its sticky flags. A full-mask WRITE that
        finds the error stores its own line and poison instead. Logged as
        ``ERR_ECC_UNCORR`` and counted
+   * - BI not answered within BI_TIMEOUT (LAM_BI)
+     - None. The operation or recall that sent it goes ahead as if the host
+       had answered
+     - Host marked in BI_UNRESP. Logged as ``ERR_BI_TIMEOUT`` with the host
+       and line, counted in ``bi_timeout``. See Unresponsive hosts
+   * - BI_ACK that names no pending BI of its host (LAM_BI)
+     - None
+     - Dropped. Logged as ``ERR_BI_STRAY`` with the host, counted in
+       ``bi_stray``
+
+Poison that a line gains from a memory or ECC error sends no BI. A host that
+holds a copy of the line keeps it with the value it had.
 
 A poisoned line never accumulates, and posted ops to it change nothing,
 including its sticky flags. A fetching op on a poisoned line returns its
@@ -679,8 +780,8 @@ Ordering
    * - Posted ops of a host, then a FLUSH of that host
      - The FLUSH completes after each of them has entered its line, and
        after every in-range line they reached is in memory (see Flush)
-   * - Non-posted requests of a host (READ, WRITE, fetching ops), then a
-       FLUSH of that host
+   * - Non-posted requests of a host (READ, READ_S, EVICT, WRITE, fetching
+       ops), then a FLUSH of that host
      - Not ordered. The FLUSH does not wait for them, so memory at its
        response may or may not hold their effect, and its response may come
        before theirs. A host that needs them in memory waits for their
@@ -708,6 +809,8 @@ Ordering
      - The request waits until the eviction has been issued and then misses
        (miss 1). Its read of memory, or a WRITE's write, is sent after the
        writeback's write response
+   * - READ_S, EVICT, BIs and BI_ACKs
+     - See Lines that meet under Back-invalidation
 
 Throughput to one line
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -722,8 +825,8 @@ only on the earlier operation.
 
    * - Earlier operation on the line
      - Next request to the line
-   * - READ, WRITE, FETCH_ADD, SWAP, FETCH_MIN, FETCH_MAX (integer and FP),
-       CAS, ADD_P, MIN_P, MAX_P
+   * - READ, READ_S, EVICT, WRITE, FETCH_ADD, SWAP, FETCH_MIN, FETCH_MAX
+       (integer and FP), CAS, ADD_P, MIN_P, MAX_P
      - Can take effect one cycle later
    * - FETCH_FADD, FADD_P of any format, and the fold made ahead of a request
      - Takes effect at least four cycles later
@@ -731,6 +834,9 @@ only on the earlier operation.
 A stream of FP adds to one line is therefore served at no more than one
 operation every four cycles, however many hosts send it. The spacing applies
 per line, and requests to other lines of the slice are served in between.
+A changing operation on a line with holders also waits for its BIs, so a
+line that hosts keep reading with READ_S and others keep changing is served
+at the rate of the BI round trip.
 
 Flow control
 ------------
@@ -767,8 +873,9 @@ others. A head is not granted while any of these holds:
 - None of its line's lock candidates is free (below).
 - The slice has stopped intake. It does so while a request waits at intake
   for a lock entry, for one cycle for each READ miss answered with an error,
-  in a cycle in which an extent RAM copy is written, and while its
-  queue of intake-error slots is nearly full.
+  in a cycle in which an extent RAM copy is written, while its
+  queue of intake-error slots is nearly full, and while an extent update
+  walks its snoop filter (see Registers).
 
 A held head holds only the host's later requests to the same slice, which
 wait in that slice's queue while the host's requests to the other slice go
@@ -1029,6 +1136,334 @@ Such a FLUSH accepted in cycle 0 while the block is idle has its
 the port it still waits, like any FLUSH, until the host's earlier FLUSH has
 its response valid.
 
+Back-invalidation
+-----------------
+
+With LAM_BI a host may keep a read-only copy of a line. It asks for one with
+READ_S, and the response's grant bit says whether it may keep the data. Each
+slice records every granted copy in its snoop filter, and before a changing
+operation takes effect on a line, the operation's owner sends a BI to every
+holder of the line and waits until each has answered with a BI_ACK or timed
+out. Hosts never hold a writable copy, so a BI returns no data. Without
+LAM_BI none of this section applies (see Build options).
+
+READ_S is a READ in everything else this note says: its hits, misses, folds,
+read errors, poison rewrites, sticky flags, trace record and counters. EVICT
+tells the engine that the host has dropped its copy. It removes the host from
+the line's record, returns ``ST_OK`` with zero data and grant 0, and reaches
+neither the cache nor memory. Both take a lock entry and are ordered on
+their line like any other request, and neither sends a BI.
+
+Messages
+~~~~~~~~
+
+Each host has a BI channel from the engine (``bi_valid``, ``bi_ready``,
+``bi``) and a BI_ACK channel to it (``bi_ack_valid``, ``bi_ack_ready``,
+``bi_ack``). They are separate from each other and from the request and
+response channels. The engine holds ``bi_ack_ready`` high outside reset, so a
+BI_ACK is never held.
+
+.. list-table:: lam_bi_id_t (10 bits), the BI identifier
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``slice``
+     - [9]
+     - Slice that sent the BI
+   * - ``recall``
+     - [8]
+     - 0: sent by the owner of a changing operation. 1: sent by a recall
+   * - ``index``
+     - [7:1]
+     - Lock entry (0 to 127), or with ``recall`` set the recall slot in
+       index[2:0] (0 to 7) and zero in index[6:3]
+   * - ``gen``
+     - [0]
+     - Generation, flipped each time that lock entry or recall slot sends BIs
+
+.. list-table:: lam_bi_t (45 bits) and lam_bi_ack_t (10 bits)
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``lam_bi_t.line``
+     - [44:10]
+     - Line to drop, PA[40:6]
+   * - ``lam_bi_t.id``
+     - [9:0]
+     - ``lam_bi_id_t``
+   * - ``lam_bi_ack_t.id``
+     - [9:0]
+     - The identifier of the BI answered, unchanged
+
+Lock entry and slot numbers mean nothing at the ports. The testbench uses the
+identifier only to pair a BI_ACK with its BI.
+
+Host rules
+~~~~~~~~~~
+
+The engine is correct only for hosts that keep these rules, and the host
+model of the testbench keeps them.
+
+- A host answers every BI with exactly one BI_ACK that carries the BI's
+  identifier, whether or not it holds the line. It may answer in the cycle in
+  which it takes the BI or later, and it never waits for any of its own
+  requests or responses before taking or answering a BI.
+- A host takes BIs and responses independently. Neither ``bi_ready`` nor
+  ``host_rsp_ready`` waits for a transfer on the other channel.
+- On taking a BI for a line, the host drops its copy of the line, and it
+  makes no use of the copy after it sends the BI_ACK. Every READ_S of that
+  line that the host has outstanding when it takes the BI is used once and not
+  kept, whatever its grant bit. A READ_S counts as outstanding here if it was
+  accepted in or before the cycle in which the BI is taken and its response
+  was not transferred before that cycle.
+- A READ_S response with the grant bit clear is used once and not kept.
+- A host may drop a copy at any time without telling the engine, or by
+  sending EVICT. It drops the copy when it sends the EVICT, and it uses once,
+  and does not keep, the response of every READ_S of that line that it sent
+  before the EVICT and that has not been answered when the EVICT is sent.
+  EVICT is legal whether or not the host holds the line.
+- A copy holds the line's value as the READ_S read it, and it stays correct
+  until a BI for the line arrives. A host's own changing operation on the
+  line also sends it a BI, but the host's reads from its copy before that BI
+  do not see the change. A host that needs its later reads to see its own
+  change drops the copy when it sends the change.
+- A host that is reset while the engine is not drops every copy, every READ_S
+  response it has not yet received, and every BI it has taken and not
+  answered, and sends no BI_ACK for them.
+
+The rule for EVICT is needed because the engine applies the EVICT in lock
+order. A host with two READ_S of one line outstanding that keeps the first
+response, evicts, and then keeps the second would hold a copy that the engine
+no longer records.
+
+When BIs are sent
+~~~~~~~~~~~~~~~~~
+
+Only the owner of a changing operation and a recall send BIs. A READ, READ_S,
+EVICT, FLUSH, fold, writeback or poison rewrite never sends one, and neither
+does a request with an intake error.
+
+A changing operation sends its BIs at its turn in the lock order, which is
+when its line is handed to it, and only then. The holders are the hosts that
+the filter records for the line, less the marked hosts. If there are none, the
+operation goes ahead in the same cycle and its timing is as without LAM_BI.
+Otherwise the owner sends one BI to each holder and waits, and the requests
+behind it on the line wait too. Requests to other lines go on. Every BI of the
+operation has its BI_ACK transferred, or has timed out, before the
+operation's ``TR_OP`` record is on the trace port. A BI_ACK transferred in
+cycle a is followed by that record no earlier than cycle a + 10.
+
+After the wait the line has no holder. A READ_S that takes effect later in
+the lock order records its host again.
+
+A BI may reach a host that no longer holds the line, because the host dropped
+the copy silently, used a READ_S response once, or sent an EVICT that is
+ordered after the change. This is legal, and the host answers it like any
+other. For the scoreboard, the engine sends a BI for line L to host h only
+while h is a recorded holder of L, computed as follows from the trace of L's
+slice and the BI channels:
+
+- h becomes a recorded holder of L at a ``TR_OP`` record of a READ_S of h to
+  L with grant 1.
+- h stops being one at a ``TR_OP`` record of an EVICT of h to L, at a
+  ``TR_OP`` record of a changing operation on L (for every host), and when a
+  BI for L to h with ``recall`` set ends (its BI_ACK is transferred, it times
+  out, or h is marked).
+
+A BI first valid at a port in cycle b is checked against the state computed
+from every record of its slice that is on the trace port by cycle b + 7 and
+every BI_ACK transferred before cycle b. A BI can precede by up to seven cycles
+the record of the READ_S that made its host a holder, because the next owner
+of the line may send its BIs as soon as that READ_S's slot issues. A BI to any
+other host, or for a line of the other slice, is an error. At most one BI for
+a given line is pending for a given host at a time.
+
+The grant bit
+~~~~~~~~~~~~~
+
+A READ_S is answered with grant 1 when, at its own turn in the lock order, its
+host is not marked and the filter has a way for its line: the line was already
+in the filter, or a READ_S of the same lock entry reserved a way when it was
+taken in. The host is then recorded at that turn. Otherwise grant is 0 and
+nothing is recorded. The grant does not depend on the response's status or
+poison, so a READ_S answered ``ST_MEM_ERR`` or with poison 1 may be granted,
+and the host then keeps the poisoned line. A response with an intake error has
+grant 0.
+
+A READ_S reserves a way at intake when its lock entry has neither a filter
+way nor a reservation, and its host is not marked. It takes an invalid way if
+there is one, and otherwise a victim chosen by the set's pseudo-LRU among the
+ways that are neither pinned nor Recalling. A victim with holders that are
+not marked is recalled, and the reservation completes when the recall ends.
+A READ_S reserves nothing when every way of its set is pinned or Recalling,
+or when the victim needs a recall and all eight recall slots of the slice are
+busy. A reservation belongs to the lock entry, so a READ_S that reserved
+nothing can still be granted when a READ_S behind it on the line reserved a
+way before its turn.
+
+Grant 0 is therefore allowed only for a READ_S of a marked host or one whose
+set was full of pinned and Recalling ways, or short of a recall slot, at the
+intake of every READ_S of its lock entry. The ports show pinned ways only as
+locked lines, so the scoreboard uses this sufficient condition. A READ_S must
+be granted if its host is not marked and, in every cycle from its acceptance
+to its response:
+
+- no request to another line of its filter set in its slice is accepted and
+  unanswered, and no poison rewrite of such a line waits for its write
+  response,
+- fewer than eight other READ_S of its slice are accepted and unanswered, and
+- no extent update that removes hosts is in progress.
+
+Each slice's filter has 512 sets of 8 ways, and line PA[40:6] maps to set
+PA[15:7] of the slice PA[6], in every build with LAM_BI that is tested. The
+layout build of one slice has 64 sets, indexed by PA[12:7]. Which way holds a
+line, and which victim the pseudo-LRU chooses, are not visible.
+
+Recalls
+~~~~~~~
+
+A recall sends BIs with ``recall`` set for a line that no operation changes.
+A reservation recall sends one to each holder of its victim that is not
+marked, and when they have all ended, the victim leaves the filter and the
+reserving line takes its way. The victim's holders are then no longer
+recorded. An extent-update recall sends BIs only to the hosts that the update
+removes (see Registers), and the line keeps its other holders.
+
+Every request to a line that is being recalled waits until the recall has
+ended, whatever its opcode, and then goes ahead as if the line had no holder,
+so a changing operation sends no BI of its own. A READ_S of such a line finds
+no filter way, so it is granted only if it reserved another way of the set.
+Requests meet only reservation recalls in this way, because intake is held
+while an extent update's recalls run.
+
+Each slice has eight recall slots, shared by reservations and the extent walk.
+
+Timeouts
+~~~~~~~~
+
+A BI is requested in the cycle in which its owner or recall asks for its
+BIs, which the ports do not show, and its timeout counts from that cycle, not
+from its transfer. Let q be that cycle and T the value of BI_TIMEOUT when
+the BIs are requested (a value of 0 acts as 1). A BI_ACK transferred in cycle
+q + T - 1 or earlier is the BI's answer. If none has been transferred by then,
+the BI times out in cycle q + T, whether or not the host has taken it. The
+owner or recall then goes ahead as if the host had answered, the host is
+marked, and the timeout is logged and counted (see Registers). A BI_ACK
+transferred later is a stray.
+
+The testbench can bound q from the ports. For a changing operation, q is at
+least four cycles after the request's acceptance, and for a reservation
+recall at least four cycles after the acceptance of the READ_S that reserved.
+Every BI is first valid at its port in cycle q + 2 or later. Hence, with A
+the acceptance cycle and b the cycle in which the BI is first valid:
+
+- A BI_ACK transferred in cycle A + T + 3 or earlier is always in time.
+- A BI_ACK transferred in cycle b + T - 2 or later is always late.
+- A BI that is never answered shows as a timeout in the registers no earlier
+  than cycle A + T + 7 and no later than cycle b + T + 1.
+
+On an idle engine these bounds are exact. A changing operation or a READ_S
+that recalls a victim, accepted in cycle 0, requests its BIs in cycle 4, and
+the first BI is valid in cycle 6 with the others following at one per cycle.
+Under traffic a BI can wait for earlier BIs to the same host, for the other
+slice's BIs to that port and for the slice's one BI per cycle.
+
+Unresponsive hosts
+~~~~~~~~~~~~~~~~~~
+
+A host is marked when one of its BIs times out in either slice. The mark
+shows in BI_UNRESP, the ``ERR_BI_TIMEOUT`` record, IRQ_STATUS bit 8 and the
+``bi_timeout`` counter from the same cycle, called m below. While the host is
+marked:
+
+- Every BI still pending for it ends at once, in both slices, as if answered,
+  and the owners and recalls that waited for them go ahead. So one failed host
+  costs one timeout, not one per line.
+- It gets no BIs. The BIs queued for it are dropped, and from cycle m + 1
+  ``bi_valid`` of its port is low, even if a BI was presented and not taken.
+- Its bit is left out of the holders of every line, so no operation waits for
+  it.
+- Its READ_S reserve no way and are answered with grant 0. This holds for
+  every READ_S whose ``TR_OP`` record is on the trace port in cycle m + 9 or
+  later. A READ_S whose record is earlier may still be granted.
+- Every BI_ACK it sends is a stray.
+
+The engine gives no guarantee about a marked host's copies. The host may keep
+and use a stale copy until software resets it. Software must reset the host
+before it clears the host's bit in BI_UNRESP, and then no BI_ACK of the host
+can still arrive. A BI_ACK of the host that arrives after the bit is cleared
+and names a BI then pending for it would be taken as that BI's answer.
+
+After the bit is cleared by a write whose setup cycle is w, a READ_S of the
+host whose ``TR_OP`` record is on the trace port in cycle w + 10 or later may
+be granted again. Those with records from cycle m + 9 to cycle w + 9 have
+grant 0.
+The filter may still record the host as a holder of lines it held before its
+reset, so it may receive BIs for them, which it answers like any other.
+
+BI identifiers and strays
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine matches a BI_ACK by its identifier against the BIs pending for the
+host that sent it. A BI_ACK is a stray when its identifier names no BI pending
+for that host: a late answer after a timeout, any answer from a marked host,
+an answer that names a lock entry or slot of the other generation, or one
+that names a BI that was never sent. A stray is dropped, logged as
+``ERR_BI_STRAY`` with the host and counted. It never ends a pending BI of
+another generation, so a late answer to one use of a recall slot or lock
+entry cannot end the BI of its next use. A host must return the identifier
+unchanged, and a BI_ACK with ``recall`` set and index[6:3] not zero has an
+unspecified outcome.
+
+Lines that meet
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Requests that meet
+     - Outcome
+   * - READ_S of host h and a changing operation of another host, one line
+     - Lock-grant order. If the READ_S comes first and is granted, the
+       change sends a BI to h and takes effect after its BI_ACK or timeout.
+       If the change comes first, the READ_S reads the changed line and no BI
+       is sent to h for the change
+   * - READ_S response and a BI for the same line to the same host
+     - They arrive in either order, on separate channels. The host rules
+       make both orders safe: a response that arrives after the BI is used
+       once, and a response that arrives before it is dropped with the copy
+   * - EVICT and a BI for the same line to the same host
+     - If the EVICT takes effect before the change's turn, the host is not
+       sent a BI for it. Otherwise the BI is sent, and the host answers it
+       though it has dropped the copy
+   * - A request to a line that is being recalled
+     - Waits for the end of the recall. A READ_S of that line counts as a
+       miss in the filter (see Recalls)
+   * - READ_S into a set in which another line's way is Recalling
+     - The READ_S cannot take that way. It reserves another one, or nothing
+       and is answered with grant 0. It waits for a recall only if its own
+       reservation started one
+   * - READ_S of lines of one set, more than the set has free ways
+     - Each reservation takes a way that is neither pinned nor Recalling,
+       and the READ_S that find none are answered with grant 0. Which ones
+       they are depends on intake order and is free
+   * - Two READ_S of one line
+     - The first one taken in that finds the line without a way reserves
+       one, and the READ_S behind it use that reservation
+   * - BI_ACK of an earlier use of a lock entry or recall slot
+     - A stray. It does not end the BI of the current use
+   * - BI of one slice and BI of the other, same host
+     - Not ordered. The port takes them from the slices in turn
+   * - BI and a response of any request, same host
+     - Not ordered
+
 AXI4 manager
 ------------
 
@@ -1142,7 +1577,7 @@ low), and a read returns the value in that cycle.
      - BUILD
      - RO
      - [0] LAM_COMBINE, [1] LAM_HALF, [2] LAM_ECC, [3] LAM_CAS128,
-       [31:16] cache lines per slice (256 or 64)
+       [4] LAM_BI, [31:16] cache lines per slice (256 or 64)
    * - 0x0008
      - STATUS
      - RO
@@ -1151,11 +1586,11 @@ low), and a read returns the value in that cycle.
    * - 0x0010
      - IRQ_STATUS
      - W1C
-     - [7:0] bit c set by every error of class c from either slice
+     - [9:0] bit c set by every error of class c from either slice
    * - 0x0014
      - IRQ_ENABLE
      - RW
-     - [7:0] enable per class
+     - [9:0] enable per class
    * - 0x0018
      - FFLAGS0
      - W1C
@@ -1165,6 +1600,14 @@ low), and a read returns the value in that cycle.
      - FFLAGS1
      - W1C
      - As FFLAGS0, for slice 1
+   * - 0x0020
+     - BI_TIMEOUT
+     - RW
+     - [15:0] BI timeout in cycles, reset value 1024. A value of 0 acts as 1
+   * - 0x0024
+     - BI_UNRESP
+     - W1C
+     - [7:0] host h marked unresponsive, set when a BI to h times out
    * - 0x0100 + 16c
      - ERR_LOG c
      - RW, RO
@@ -1191,6 +1634,8 @@ c    Class               Reported for
 5    ``ERR_WRITEBACK``   Writeback attempt with SLVERR or DECERR
 6    ``ERR_ECC_CORR``    Single-bit cache ECC error
 7    ``ERR_ECC_UNCORR``  Double-bit cache ECC error
+8    ``ERR_BI_TIMEOUT``  BI timed out
+9    ``ERR_BI_STRAY``    BI_ACK that names no pending BI
 ===  ==================  ================================================
 
 Each ERR_LOG record keeps the first error of its class since it was last
@@ -1211,12 +1656,27 @@ Offset       Access  Word            Contents
 ===========  ======  ==============  =====================================
 
 For request errors the address is the request's full PA. For memory and ECC
-errors it is the line address << 6. The host is the requester's for classes 0
-to 4, and not specified for classes 5 to 7.
+errors and for ``ERR_BI_TIMEOUT`` it is the line address << 6, and for
+``ERR_BI_STRAY`` it is 0. The host is the requester's for classes 0 to 4, the
+host that timed out or sent the BI_ACK for classes 8 and 9, and not specified
+for classes 5 to 7.
 
-Each slice has 17 counters, one per field of ``lam_slice_evt_t`` in
-declaration order, at 4-byte steps from 0x200 + 0x80s. Offsets 0x244 to
-0x27F and 0x2C4 to 0x2FF are unmapped. A counter is 32 bits, wraps, and is
+A slice reports at most one BI error per cycle. When several BIs of a slice
+time out in one cycle, every host among them is marked, and the record gives
+the lowest-numbered one with the line of one of its BIs that timed out. When
+several stray BI_ACKs reach a slice in one cycle, the record gives the
+lowest-numbered host. A stray that reaches a slice in the cycle in which that
+slice reports a timeout is counted but neither logged nor raised in
+IRQ_STATUS.
+
+BI_TIMEOUT is read by each BI request, so a write changes the timeout of BIs
+requested after it and not of those already pending. BI_UNRESP is set by the
+engine and cleared only by software, which must reset the host first (see
+Unresponsive hosts).
+
+Each slice has 22 counters, one per field of ``lam_slice_evt_t`` in
+declaration order, at 4-byte steps from 0x200 + 0x80s. Offsets 0x258 to
+0x27F and 0x2D8 to 0x2FF are unmapped. A counter is 32 bits, wraps, and is
 set by a write. A read whose setup cycle is four or more cycles after the
 block became idle (see Terms) sees every event.
 
@@ -1230,7 +1690,7 @@ i    Counter              Counts
 3    ``request_err``      ``ST_REQUEST_ERR`` responses
 4    ``hit``              ``TR_OP`` records with no intake error, miss 0.
                           A waiter served from the line that a fill
-                          installed is a hit
+                          installed is a hit, and so is every EVICT
 5    ``miss``             ``TR_OP`` records with miss 1
 6    ``eviction``         Victims that held a line, Clean ones too. Taking
                           an Invalid way is not counted
@@ -1248,13 +1708,31 @@ i    Counter              Counts
 15   ``writeback_err``    Writeback attempts with SLVERR or DECERR, first
                           attempts and reissues
 16   ``contained``        Entries into containment (0 or 1)
+17   ``bi_sent``          BIs the slice sent toward the host ports. With
+                          no host marked, this is the number of BIs with
+                          ``id.slice`` s first valid at the ports
+18   ``bi_timeout``       Cycles in which one or more BIs of the slice
+                          timed out
+19   ``bi_stray``         Cycles in which one or more stray BI_ACKs
+                          reached the slice
+20   ``recall``           Recalls started, by reservations and extent
+                          walks
+21   ``grant_refused``    ``TR_OP`` records of READ_S with no intake
+                          error and grant 0
 ===  ===================  ==============================================
+
+Counters 17 to 21 are at offsets 0x244 to 0x254 for slice 0 and 0x2C4 to
+0x2D4 for slice 1. A recall sends one BI to each of its hosts that is not
+marked, all with one slot and generation, so with no host marked each recall
+counted shows at the ports. ``bi_timeout`` and ``bi_stray`` equal the number of timeouts and strays
+when they come one at a time, as in directed tests.
 
 Events and errors reach the registers a fixed number of cycles after the
 slice sees them. The table gives, for each, the port event it is tied to
 and the first cycle in which a read returns the update. These delays are
-exact. An error updates its counter, IRQ_STATUS, its ERR_LOG record and
-``irq`` in the same cycle.
+exact, except the bound for ``bi_sent``. An error updates its counter,
+IRQ_STATUS, its ERR_LOG record and ``irq`` in the same cycle, and a timeout
+sets its host's BI_UNRESP bit in that cycle too.
 
 .. list-table::
    :header-rows: 1
@@ -1263,7 +1741,7 @@ exact. An error updates its counter, IRQ_STATUS, its ERR_LOG record and
    * - Update
      - Tied to
      - First read that sees it
-   * - ``hit``, ``miss``, ``writeback``, ``fold``
+   * - ``hit``, ``miss``, ``writeback``, ``fold``, ``grant_refused``
      - The record counted (``TR_WRITEBACK`` for a fold-and-writeback slot)
      - Second cycle after the record
    * - FFLAGS s, flags of an eviction
@@ -1292,8 +1770,22 @@ exact. An error updates its counter, IRQ_STATUS, its ERR_LOG record and
    * - ``eviction``, ``set_hold``
      - The choice of a victim, the raise of a hold
      - Third cycle after it
+   * - ``bi_sent``
+     - The BI is first valid at its port
+     - Second cycle after it on an idle engine, never later
+   * - ``bi_timeout``, class 8, BI_UNRESP
+     - The timeout (cycle q + T, see Timeouts)
+     - Third cycle after it
+   * - ``bi_stray``, class 9
+     - The BI_ACK transfer
+     - Fourth cycle after the transfer
+   * - ``recall``
+     - The recall's BI request
+     - Third cycle after it, which is no later than the cycle after its
+       first BI is valid at a port
 
-Intake, the choice of a victim and a set hold are not shown at the ports.
+Intake, the choice of a victim, a set hold, a BI request and a timeout are
+not shown at the ports (see Timeouts for the bounds).
 A request accepted in cycle 0 while the block is idle is taken in in cycle 2,
 so it is counted in ``request`` from cycle 5 and an intake error is in the
 registers from cycle 6. Under traffic, intake can come later. An intake
@@ -1317,6 +1809,8 @@ sees an update meets that update. The outcome is:
      - The new error is recorded and VALID stays 1
    * - A counter written, and its event
      - The written value. The event is not counted
+   * - BI_UNRESP bit h written 1, and a timeout of host h
+     - The bit stays set
 
 The extent window reads and writes one 32-bit word per extent. Bits [31:9]
 read 0 and are ignored on write. After reset all extents read 0 (no host,
@@ -1332,8 +1826,10 @@ effect, in these steps:
    notes every request it has taken in, of any extent and any host, whose own
    trace record (``TR_OP``, or ``TR_FLUSH`` for a FLUSH half) has not yet
    appeared.
-#. When all of those records have appeared, both RAM copies are written and
-   the access completes.
+#. With LAM_BI, if the new host mask clears a bit of the old one, each slice
+   then walks its snoop filter (below).
+#. When all of those records have appeared, and any walk is done in both
+   slices, both RAM copies are written and the access completes.
 
 The write does not wait for responses to be taken by the hosts, nor for the
 write response of a WRITE miss, whose record comes with its data. It does
@@ -1341,12 +1837,29 @@ wait for misses that are waiting for memory and for FLUSHes in progress,
 which have their record at completion, so no bound on its wait states is
 given. See Ordering for what requests see.
 
+The walk recalls the removed hosts' copies of the extent's lines. Each slice
+stops intake and reads its filter one set per cycle, from set 0, for 512
+cycles (64 in the layout build). For every line of the extent that the
+filter records with a removed host that is not marked, it starts a recall
+that sends BIs with ``recall`` set to those hosts alone. The walk waits at a
+set when it needs a recall slot and all eight are busy, and while a way of
+the set that holds a line of the extent is pinned or Recalling. The second case arises
+from a WRITE miss waiting for its write response, a READ or READ_S miss
+waiting for its poison rewrite, or a reservation recall started before the
+walk. The walk is done when it has passed every set and every recall it
+started has ended, and the slice takes in requests again only then. An
+update that removes hosts therefore costs each slice at least 512 cycles of
+intake, plus those waits, which last up to a BI timeout when a removed host
+does not answer. Every BI of the walk is answered or timed out before the
+access completes, and a removed host keeps no copy of a line of the extent
+after that unless it is marked. An update that removes no host has no walk.
+
 Commit trace
 ------------
 
 Each slice emits one record per data-pipeline slot, at most one per cycle.
 
-.. list-table:: lam_trace_t (83 bits)
+.. list-table:: lam_trace_t (84 bits)
    :header-rows: 1
    :widths: 14 14 72
 
@@ -1354,37 +1867,41 @@ Each slice emits one record per data-pipeline slot, at most one per cycle.
      - Bits
      - Meaning
    * - ``kind``
-     - [82:80]
+     - [83:81]
      - ``lam_trace_kind_e``
    * - ``host``
-     - [79:77]
+     - [80:78]
      - Requesting host
    * - ``tag``
-     - [76:69]
+     - [77:70]
      - Request tag
    * - ``op``
-     - [68:65]
+     - [69:66]
      - Request opcode
    * - ``etype``
-     - [64:61]
+     - [65:62]
      - Request element type, or the accumulator's data format for a fold
    * - ``line``
-     - [60:26]
+     - [61:27]
      - PA[40:6]
    * - ``seq``
-     - [25:10]
+     - [26:11]
      - Intake sequence number of the slice, +1 per request taken in, wraps.
        The first request taken in after reset has 0
    * - ``status``
-     - [9:7]
+     - [10:8]
      - ``lam_status_e``
    * - ``miss``
-     - [6]
+     - [7]
      - The slot's data came from or went to memory
    * - ``poison``
-     - [5]
+     - [6]
      - The response's poison bit. For a WRITE with miss 1, the poison sent
        to memory (WUSER)
+   * - ``grant``
+     - [5]
+     - The response's grant bit. 0 in every record but the ``TR_OP`` of a
+       granted READ_S
    * - ``flags``
      - [4:0]
      - See below
@@ -1436,6 +1953,10 @@ of memory:
   partial-strobe poison rule, unless its write response fails. Nothing else
   reaches that line before the write response, so the checker may replay the
   record when the response arrives.
+- ``TR_OP`` of a READ_S with grant 1 makes its host a holder of the line,
+  and the host's copy holds the value the record read. ``TR_OP`` of an EVICT
+  changes no value. See Back-invalidation for the holders and the BIs that
+  the checker expects around a changing operation's record.
 - ``TR_FOLD`` marks where the accumulator is rounded.
 - ``TR_WRITEBACK`` and ``TR_POISON_WB`` mark when memory receives the line's
   value and poison. A writeback of an accumulating line folds it first. If
@@ -1462,7 +1983,16 @@ Build options
      - No SECDED on cache data. The ECC counters and log classes stay zero
    * - LAM_CAS128
      - CAS.B128 gets ``ST_REQUEST_ERR``
+   * - LAM_BI
+     - READ_S and EVICT get ``ST_REQUEST_ERR``. ``bi_valid`` and
+       ``bi_ack_ready`` are held low, so no BI_ACK is ever transferred and a
+       host must not present one. Every response and trace record has grant
+       0. BI_TIMEOUT and BI_UNRESP read 0 and ignore writes, without an
+       error. Log classes 8 and 9 stay clear, and counters 17 to 21 count
+       nothing but can be written like the others
 
 The default build has all options on and the minimal build all off.
-The tested builds also turn each option off alone. All of them have 256 cache
-lines per slice. The 64-line size is used only for the layout of one slice.
+The tested builds also turn each option off alone (the build without LAM_BI
+is no_bi). All of them have 256 cache lines per slice and, with LAM_BI, 512
+filter sets per slice. The 64-line size, with 64 filter sets, is used only
+for the layout of one slice.
