@@ -359,7 +359,8 @@ cycle after the earlier response has been transferred. Responses are matched
 by tag. The hit path takes 15 cycles: a request accepted in cycle 0
 to a cached line with no other traffic has its response valid in cycle 15.
 This holds for READ_S and EVICT too, and for a changing operation whose line
-has no holder, because the filter lookup and the holder check add no cycle.
+has no holder that is not marked, because the filter lookup and the holder
+check add no cycle.
 
 Operations
 ----------
@@ -1161,7 +1162,8 @@ Each host has a BI channel from the engine (``bi_valid``, ``bi_ready``,
 ``bi``) and a BI_ACK channel to it (``bi_ack_valid``, ``bi_ack_ready``,
 ``bi_ack``). They are separate from each other and from the request and
 response channels. The engine holds ``bi_ack_ready`` high outside reset, so a
-BI_ACK is never held.
+BI_ACK is never held. A host that stops taking BIs holds up only the BIs to
+itself, and the operations that wait for them until they time out.
 
 .. list-table:: lam_bi_id_t (10 bits), the BI identifier
    :header-rows: 1
@@ -1260,7 +1262,11 @@ operation's ``TR_OP`` record is on the trace port. A BI_ACK transferred in
 cycle a is followed by that record no earlier than cycle a + 10.
 
 After the wait the line has no holder. A READ_S that takes effect later in
-the lock order records its host again.
+the lock order records its host again. The checker can therefore require, at
+the ``TR_OP`` record of every changing operation, that no host that is not
+marked holds a copy of the line or has a granted READ_S response of it in
+flight that it will keep, and that every use of a copy read the line's value
+as the trace stood at the time of the use.
 
 A BI may reach a host that no longer holds the line, because the host dropped
 the copy silently, used a READ_S response once, or sent an EVICT that is
@@ -1307,12 +1313,13 @@ busy. A reservation belongs to the lock entry, so a READ_S that reserved
 nothing can still be granted when a READ_S behind it on the line reserved a
 way before its turn.
 
-Grant 0 is therefore allowed only for a READ_S of a marked host or one whose
+Grant 0 is therefore allowed only for a READ_S of a host that was marked at
+its turn or at its intake, or one whose line was not in the filter and whose
 set was full of pinned and Recalling ways, or short of a recall slot, at the
-intake of every READ_S of its lock entry. The ports show pinned ways only as
-locked lines, so the scoreboard uses this sufficient condition. A READ_S must
-be granted if its host is not marked and, in every cycle from its acceptance
-to its response:
+intake of every READ_S of its lock entry up to its turn. The ports show pinned
+ways only as locked lines, so the scoreboard uses this sufficient condition. A
+READ_S must be granted if its host is not marked and, in every cycle from its
+acceptance to its response:
 
 - no request to another line of its filter set in its slice is accepted and
   unanswered, and no poison rewrite of such a line waits for its write
@@ -1363,7 +1370,8 @@ recall at least four cycles after the acceptance of the READ_S that reserved.
 Every BI is first valid at its port in cycle q + 2 or later. Hence, with A
 the acceptance cycle and b the cycle in which the BI is first valid:
 
-- A BI_ACK transferred in cycle A + T + 3 or earlier is always in time.
+- A BI_ACK transferred in cycle A + T + 3 or earlier is in time, unless
+  another BI has marked the host first.
 - A BI_ACK transferred in cycle b + T - 2 or later is always late.
 - A BI that is never answered shows as a timeout in the registers no earlier
   than cycle A + T + 7 and no later than cycle b + T + 1.
@@ -1403,9 +1411,9 @@ and names a BI then pending for it would be taken as that BI's answer.
 After the bit is cleared by a write whose setup cycle is w, a READ_S of the
 host whose ``TR_OP`` record is on the trace port in cycle w + 10 or later may
 be granted again. Those with records from cycle m + 9 to cycle w + 9 have
-grant 0.
-The filter may still record the host as a holder of lines it held before its
-reset, so it may receive BIs for them, which it answers like any other.
+grant 0. The filter may still record the host as a holder of lines it held
+before its reset, so it may receive BIs for them, which it answers like any
+other.
 
 BI identifiers and strays
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1724,8 +1732,8 @@ i    Counter              Counts
 Counters 17 to 21 are at offsets 0x244 to 0x254 for slice 0 and 0x2C4 to
 0x2D4 for slice 1. A recall sends one BI to each of its hosts that is not
 marked, all with one slot and generation, so with no host marked each recall
-counted shows at the ports. ``bi_timeout`` and ``bi_stray`` equal the number of timeouts and strays
-when they come one at a time, as in directed tests.
+counted shows at the ports. ``bi_timeout`` and ``bi_stray`` equal the number
+of timeouts and strays when they come one at a time, as in directed tests.
 
 Events and errors reach the registers a fixed number of cycles after the
 slice sees them. The table gives, for each, the port event it is tied to
@@ -1826,10 +1834,10 @@ effect, in these steps:
    notes every request it has taken in, of any extent and any host, whose own
    trace record (``TR_OP``, or ``TR_FLUSH`` for a FLUSH half) has not yet
    appeared.
-#. With LAM_BI, if the new host mask clears a bit of the old one, each slice
-   then walks its snoop filter (below).
-#. When all of those records have appeared, and any walk is done in both
-   slices, both RAM copies are written and the access completes.
+#. When all of those records have appeared, both RAM copies are written and
+   the access completes. With LAM_BI, an update whose new host mask clears a
+   bit of the old one first walks the snoop filter of each slice (below), and
+   the copies are written once both walks are done.
 
 The write does not wait for responses to be taken by the hosts, nor for the
 write response of a WRITE miss, whose record comes with its data. It does
@@ -1839,20 +1847,20 @@ given. See Ordering for what requests see.
 
 The walk recalls the removed hosts' copies of the extent's lines. Each slice
 stops intake and reads its filter one set per cycle, from set 0, for 512
-cycles (64 in the layout build). For every line of the extent that the
-filter records with a removed host that is not marked, it starts a recall
-that sends BIs with ``recall`` set to those hosts alone. The walk waits at a
-set when it needs a recall slot and all eight are busy, and while a way of
-the set that holds a line of the extent is pinned or Recalling. The second case arises
-from a WRITE miss waiting for its write response, a READ or READ_S miss
-waiting for its poison rewrite, or a reservation recall started before the
-walk. The walk is done when it has passed every set and every recall it
-started has ended, and the slice takes in requests again only then. An
-update that removes hosts therefore costs each slice at least 512 cycles of
-intake, plus those waits, which last up to a BI timeout when a removed host
-does not answer. Every BI of the walk is answered or timed out before the
-access completes, and a removed host keeps no copy of a line of the extent
-after that unless it is marked. An update that removes no host has no walk.
+cycles (64 in the layout build). For every line of the extent that the filter
+records with a removed host that is not marked, it starts a recall that sends
+BIs with ``recall`` set to those hosts alone. The walk waits at a set when it
+needs a recall slot and all eight are busy, and while a way of the set that
+holds a line of the extent is pinned or Recalling. The second case arises from
+a WRITE miss waiting for its write response, a READ or READ_S miss waiting for
+its poison rewrite, or a reservation recall started before the walk. The walk
+is done when it has passed every set and every recall it started has ended,
+and the slice takes in requests again only then. An update that removes hosts
+therefore costs each slice at least 512 cycles of intake, plus those waits,
+which last up to a BI timeout when a removed host does not answer. Every BI of
+the walk is answered or timed out before the access completes, and a removed
+host keeps no copy of a line of the extent after that unless it is marked. An
+update that removes no host has no walk.
 
 Commit trace
 ------------
