@@ -1235,9 +1235,9 @@ model of the testbench keeps them.
   line also sends it a BI, but the host's reads from its copy before that BI
   do not see the change. A host that needs its later reads to see its own
   change drops the copy when it sends the change.
-- A host that is reset while the engine is not drops every copy, every READ_S
-  response it has not yet received, and every BI it has taken and not
-  answered, and sends no BI_ACK for them.
+- A host that is reset while the engine is not drops every copy, keeps the
+  response of no READ_S that it had outstanding, and forgets every BI it has
+  taken and not answered, for which it sends no BI_ACK.
 
 The rule for EVICT is needed because the engine applies the EVICT in lock
 order. A host with two READ_S of one line outstanding that keeps the first
