@@ -245,5 +245,5 @@ is added here with the change that fixes it.
 
 The tests of R11, R12, R14 and R15 are still to be written. The cases B1 to
 B7 of the back-invalidation protocol model, with the directed tests they
-call for, are in the protocol model check note, section "Back-invalidation
+call for, are in the note "Protocol model check", section "Back-invalidation
 model".

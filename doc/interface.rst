@@ -1619,7 +1619,7 @@ low), and a read returns the value in that cycle.
    * - 0x0100 + 16c
      - ERR_LOG c
      - RW, RO
-     - Error record of class c, four words, below
+     - Error record of class c (0 to 9), four words, below
    * - 0x0200 + 0x80s + 4i
      - COUNTER s, i
      - RW
