@@ -1393,8 +1393,10 @@ marked:
 - Every BI still pending for it ends at once, in both slices, as if answered,
   and the owners and recalls that waited for them go ahead. So one failed host
   costs one timeout, not one per line.
-- It gets no BIs. The BIs queued for it are dropped, and from cycle m + 1
-  ``bi_valid`` of its port is low, even if a BI was presented and not taken.
+- It gets no new BIs. The BIs queued for it in the slices are dropped. A BI
+  that its port already presents stays valid until it is taken, as the
+  valid/ready rules require, so the host can take at most one BI after the
+  mark, and its BI_ACK is a stray.
 - Its bit is left out of the holders of every line, so no operation waits for
   it.
 - Its READ_S reserve no way and are answered with grant 0. This holds for
