@@ -129,9 +129,7 @@ the least significant end (``host_req[3]`` is host 3's request).
 
 The valid/ready channels follow the AXI rules: a transfer happens in a cycle
 with valid and ready high, valid never waits for ready, and a payload is held
-stable while valid is high and ready low. The trace has no ready. The one
-exception is ``bi_valid``, which falls without a transfer when its host is
-marked unresponsive (see Unresponsive hosts).
+stable while valid is high and ready low. The trace has no ready.
 
 There is one clock and one reset. ``rst_n`` is asserted asynchronously and
 released through a synchronizer inside the block. While it is asserted all
