@@ -14,6 +14,7 @@ class lam_txn;
   lam_host_rsp_t actual;
   longint unsigned present_cycle;
   longint unsigned response_cycle;
+  bit may_refuse;  // READ_S: a condition that allows grant 0 held at some cycle
 endclass
 
 class lam_write_job;
@@ -61,7 +62,9 @@ typedef struct {
 
 typedef enum {
   EV_RECORD,
-  EV_EXTENT
+  EV_EXTENT,
+  EV_MARK,
+  EV_UNMARK
 } lam_event_kind_e;
 
 class lam_event;
@@ -75,6 +78,22 @@ class lam_event;
   lam_read_result_t read;
   int unsigned extent;
   lam_extent_t value;
+  logic [NUM_HOSTS-1:0] hosts;  // EV_MARK, EV_UNMARK
+endclass
+
+// A BI from the cycle in which it is first valid at its port until it ends.
+class lam_bi_seen;
+  int unsigned host;
+  lam_bi_t bi;
+  longint unsigned first_cycle;
+  longint unsigned earliest_request;  // no request of its BIs before this cycle
+  bit taken;
+  longint unsigned taken_cycle;
+  bit answered;
+  longint unsigned ack_cycle;
+  bit timed_out;  // ended without its BI_ACK, by a timeout or a mark
+  bit checked;
+  bit holder_at_end;  // its host was a recorded holder when it ended
 endclass
 
 class lam_scoreboard;
@@ -126,6 +145,7 @@ class lam_scoreboard;
   longint unsigned kind_records[NUM_SLICES][8];
   longint unsigned status_records[NUM_SLICES][8];
   longint unsigned hit_records[NUM_SLICES];
+  longint unsigned fetch_add_records[NUM_SLICES];
   longint unsigned miss_records[NUM_SLICES];
   longint unsigned read_errors[NUM_SLICES];
   longint unsigned write_miss_errors[NUM_SLICES];
@@ -167,6 +187,7 @@ class lam_scoreboard;
     txn.index = accept_count[host]++;
     txn.accept_cycle = cycle;
     outstanding[host].push_back(txn);
+    bi_accept(txn);
     for (int s = 0; s < NUM_SLICES; s++) begin
       if (req.op != OP_FLUSH && s != slice_of(line_of(req.addr))) continue;
       in_use[host][s]++;
@@ -230,6 +251,7 @@ class lam_scoreboard;
       hit_responses++;
       if (last_latency[host] > max_hit_latency) max_hit_latency = last_latency[host];
     end
+    bi_response(txn);
     if (txn.expected_valid) compare(txn);
   endfunction
 
@@ -319,6 +341,7 @@ class lam_scoreboard;
         status_records[slice][rec.status]++;
         if (rec.miss) miss_records[slice]++;
         else if (!status_is_error(rec.status)) hit_records[slice]++;
+        if (rec.op == OP_FETCH_ADD && !status_is_error(rec.status)) fetch_add_records[slice]++;
         if (txn == null) begin
           fail($sformatf("trace %0d: TR_OP for host %0d tag %0d with no request outstanding", slice, rec.host,
                          rec.tag));
@@ -331,13 +354,17 @@ class lam_scoreboard;
         ev.txn = txn;
         check_fields(slice, rec, txn);
         if (!status_is_error(rec.status)) check_order(rec, txn);
+        bi_record(slice, rec, txn);
         // The write response may already be in, and is matched at once.
         if (rec.miss && rec.op == OP_WRITE) begin
           owner_writes[rec.line]++;
           ev.job = add_write_job(slice, TR_OP, rec.line);
         end else if (rec.miss) begin
           take_read(slice, rec.line, ev);
-          if (rec.op inside {OP_READ, OP_READ_S} && ev.has_read && ev.read.resp[1]) owner_writes[rec.line]++;
+          if (rec.op inside {OP_READ, OP_READ_S} && ev.has_read && ev.read.resp[1]) begin
+            owner_writes[rec.line]++;
+            set_rewrites[filter_set(rec.line)]++;
+          end
         end
       end
       TR_FLUSH: begin
@@ -492,6 +519,8 @@ class lam_scoreboard;
       job.done = 1'b1;
       void'(write_jobs[line].pop_front());
       if (job.kind inside {TR_OP, TR_POISON_WB} && owner_writes[line] > 0) owner_writes[line]--;
+      if (job.kind == TR_POISON_WB && set_rewrites.exists(filter_set(line)) && set_rewrites[filter_set(line)] > 0)
+        set_rewrites[filter_set(line)]--;
     end
   endfunction
 
@@ -512,6 +541,8 @@ class lam_scoreboard;
   // REPLAY
   function void step(longint unsigned cycle);
     this.cycle = cycle;
+    sample_bi();
+    bi_checks();
     while (replay.size() > 0) begin
       lam_event ev = replay[0];
       if (ev.job != null && !ev.job.done) break;
@@ -532,6 +563,14 @@ class lam_scoreboard;
 
     if (ev.kind == EV_EXTENT) begin
       lam_model_set_extent(int'(ev.extent), int'(ev.value.host_mask), int'(ev.value.atomics_en));
+      return;
+    end
+    if (ev.kind == EV_MARK) begin
+      foreach (ev.hosts[h]) if (ev.hosts[h]) lam_model_mark(h);
+      return;
+    end
+    if (ev.kind == EV_UNMARK) begin
+      lam_model_unmark(int'(ev.hosts));
       return;
     end
 
@@ -699,6 +738,395 @@ class lam_scoreboard;
                      model_poison != int'(ev.job.image_poison) ? "poison" : "data"));
   endfunction
 
+  // BACK-INVALIDATION
+  // The BI channels and the APB writes that bound the timeouts are sampled
+  // at the engine's ports, at the edge at which the rest of the inputs are
+  // passed in, after that edge's trace records. The BIs are checked against
+  // the recorded holders that the model keeps from the records.
+  localparam int unsigned BiRecordLead = 7;  // a BI before the grant record of its holder
+  localparam int unsigned BiAckGap = 10;  // BI_ACK to the change's record
+  localparam int unsigned BiRequestDelay = 4;  // acceptance to the BI request
+  localparam int unsigned BiValidDelay = 2;  // BI request to first valid
+  localparam int unsigned MarkRecords = 9;  // mark to the first record with grant 0
+  localparam int unsigned UnmarkRecords = 10;  // clearing write to the first record that may grant
+  localparam int unsigned ReadSLimit = 8;
+  localparam int unsigned FilterSetBits = $clog2(lam_cfg_pkg::LAM_SFILT_SETS);
+
+  typedef struct {
+    longint unsigned due;
+    lam_event_kind_e kind;
+    logic [NUM_HOSTS-1:0] hosts;
+  } lam_mark_event_t;
+
+  lam_bi_seen bi_presented[NUM_HOSTS];
+  lam_bi_seen bi_pending[NUM_HOSTS][$];  // taken, not ended
+  lam_bi_seen bi_unchecked[$];
+  lam_bi_seen bi_latest[logic [HOST_W+LINE_ADDR_W-1:0]];
+  longint unsigned holder_since[logic [HOST_W+LINE_ADDR_W-1:0]];
+  bit marked[NUM_HOSTS];  // a BI of the host has surely timed out
+  bit maybe_marked[NUM_HOSTS];  // one may have
+  lam_mark_event_t mark_events[$];
+  int unsigned timeout_min = BI_TIMEOUT_RESET;
+  int unsigned timeout_max = BI_TIMEOUT_RESET;
+  bit extent_update;
+  longint unsigned extent_update_cycle;
+  lam_txn open_read_s[$];
+  int unsigned read_s_open[NUM_SLICES];
+  int unsigned set_lines[int unsigned][line_t];  // accepted and unanswered requests per filter set and line
+  int unsigned set_rewrites[int unsigned];  // poison rewrites waiting for their write response
+  logic [LINE_ADDR_W:0] recall_use[NUM_SLICES][RECALL_SLOTS];  // {gen, line} of the slot's last recall
+  bit recall_used[NUM_SLICES][RECALL_SLOTS];
+
+  // BI COUNTS
+  longint unsigned bis_seen;
+  longint unsigned bis_taken;
+  longint unsigned recall_bis;
+  longint unsigned recalls;
+  longint unsigned bi_acks;
+  longint unsigned bi_strays;
+  longint unsigned bi_timeouts;
+  longint unsigned read_s_records;
+  longint unsigned grants;
+  longint unsigned grants_refused;
+  longint unsigned evict_records;
+  longint unsigned change_waits;  // change records whose line had a holder
+  longint unsigned max_bi_answer;
+
+  function logic [NUM_HOSTS-1:0] holders_of(line_t line);
+    return NUM_HOSTS'(lam_model_holders(line));
+  endfunction
+
+  function int unsigned filter_set(line_t line);
+    return int'(line[FilterSetBits:0]);
+  endfunction
+
+  function void bi_accept(lam_txn txn);
+    line_t line = line_of(txn.req.addr);
+    if (txn.req.op == OP_FLUSH) return;
+    set_lines[filter_set(line)][line]++;
+    if (bi && txn.req.op == OP_READ_S) begin
+      open_read_s.push_back(txn);
+      read_s_open[slice_of(line)]++;
+    end
+  endfunction
+
+  // A READ_S answered with grant 0 must have met one of the conditions that
+  // allow it at some cycle from its acceptance to its response.
+  function void bi_response(lam_txn txn);
+    line_t line = line_of(txn.req.addr);
+    int unsigned key = filter_set(line);
+    if (txn.req.op == OP_FLUSH) return;
+    if (set_lines.exists(key) && set_lines[key].exists(line)) begin
+      if (--set_lines[key][line] == 0) set_lines[key].delete(line);
+      if (set_lines[key].size() == 0) set_lines.delete(key);
+    end
+    if (!bi || txn.req.op != OP_READ_S) return;
+    refusal_conditions(txn);
+    foreach (open_read_s[i]) begin
+      if (open_read_s[i] == txn) begin
+        open_read_s.delete(i);
+        break;
+      end
+    end
+    read_s_open[slice_of(line)]--;
+    if (!status_is_error(txn.actual.status) && !txn.actual.grant && !txn.may_refuse)
+      fail($sformatf("host %0d tag %0d READ_S of line 0x%0h accepted at %0d: grant 0, though its host was not marked, no other line of its filter set was in use and fewer than %0d other READ_S were open",
+                     txn.host, txn.req.tag, line, txn.accept_cycle, ReadSLimit));
+  endfunction
+
+  function void refusal_conditions(lam_txn txn);
+    line_t line = line_of(txn.req.addr);
+    int unsigned key = filter_set(line);
+    if (txn.may_refuse) return;
+    if (marked[txn.host] || maybe_marked[txn.host] || extent_update || read_s_open[slice_of(line)] > ReadSLimit
+        || (set_rewrites.exists(key) && set_rewrites[key] > 0))
+      txn.may_refuse = 1'b1;
+    else if (set_lines.exists(key) && (set_lines[key].size() > 1 || !set_lines[key].exists(line)))
+      txn.may_refuse = 1'b1;
+  endfunction
+
+  // Every TR_OP record updates the recorded holders. A changing operation
+  // must come after the BI_ACK, or the timeout, of every holder that is not
+  // marked.
+  function void bi_record(int slice, lam_trace_t rec, lam_txn txn);
+    logic [HOST_W+LINE_ADDR_W-1:0] key = host_line(txn.host, rec.line);
+    bit intake_error = status_is_error(rec.status);
+    if (!intake_error && rec.op == OP_READ_S) begin
+      read_s_records++;
+      if (rec.grant) grants++;
+      else grants_refused++;
+    end
+    if (!intake_error && rec.op == OP_EVICT) evict_records++;
+    if (!intake_error && changes_line(rec.op)) check_change(rec, txn);
+    lam_model_record(int'(txn.host), rec.line, int'(rec.op), int'(rec.status), int'(rec.grant));
+    if (!intake_error && rec.op == OP_READ_S && rec.grant) holder_since[key] = cycle;
+  endfunction
+
+  function void check_change(lam_trace_t rec, lam_txn txn);
+    logic [NUM_HOSTS-1:0] holders = NUM_HOSTS'(lam_model_holders(rec.line));
+    if (holders != '0) change_waits++;
+    foreach (holders[h]) begin
+      logic [HOST_W+LINE_ADDR_W-1:0] key = host_line(h, rec.line);
+      lam_bi_seen seen;
+      if (!holders[h] || marked[h] || maybe_marked[h]) continue;
+      if (bi_latest.exists(key) && bi_latest[key].first_cycle + BiRecordLead >= holder_since[key]) seen = bi_latest[key];
+      if (seen != null && seen.answered) begin
+        if (seen.ack_cycle + BiAckGap > cycle)
+          fail($sformatf("line 0x%0h: %s of host %0d tag %0d recorded %0d cycles after host %0d's BI_ACK, at least %0d",
+                         rec.line, rec.op.name(), txn.host, txn.req.tag, cycle - seen.ack_cycle, h, BiAckGap));
+        continue;
+      end
+      // The timeout counts from a request at least four cycles after the
+      // acceptance, and the record comes after it.
+      if (cycle > txn.accept_cycle + BiRequestDelay + timeout_min) begin
+        infer_mark(h);
+        continue;
+      end
+      fail($sformatf("line 0x%0h: %s of host %0d tag %0d recorded while host %0d, a holder since %0d, %s", rec.line,
+                     rec.op.name(), txn.host, txn.req.tag, h, holder_since[key],
+                     seen == null ? "had no BI" : $sformatf("had not answered its BI first valid at %0d",
+                                                             seen.first_cycle)));
+    end
+  endfunction
+
+  // The cycle from which the BI's request may have come: the acceptance of
+  // the oldest open changing request to its line, or for a recall of the
+  // oldest open READ_S of its filter set and of an extent update.
+  function longint unsigned bi_earliest_request(lam_bi_t bi_msg);
+    longint unsigned earliest = cycle;
+    foreach (outstanding[h]) begin
+      for (int i = 0; i < outstanding[h].size(); i++) begin
+        lam_txn txn = outstanding[h][i];
+        line_t line = line_of(txn.req.addr);
+        if (txn.req.op == OP_FLUSH || txn.accept_cycle >= earliest) continue;
+        if (bi_msg.id.recall ? (txn.req.op == OP_READ_S && filter_set(line) == filter_set(bi_msg.line))
+                             : (changes_line(txn.req.op) && line == bi_msg.line))
+          earliest = txn.accept_cycle;
+      end
+    end
+    if (bi_msg.id.recall && extent_update && extent_update_cycle < earliest) earliest = extent_update_cycle;
+    earliest += BiRequestDelay;
+    return earliest + BiValidDelay > cycle ? cycle - BiValidDelay : earliest;
+  endfunction
+
+  function void bi_first_valid(int unsigned host, lam_bi_t bi_msg);
+    logic [HOST_W+LINE_ADDR_W-1:0] key = host_line(host, bi_msg.line);
+    lam_bi_seen seen = new();
+    seen.host = host;
+    seen.bi = bi_msg;
+    seen.first_cycle = cycle;
+    seen.earliest_request = bi_earliest_request(bi_msg);
+    bi_presented[host] = seen;
+    bis_seen++;
+    if (verbose)
+      $display("[%0d] BI host %0d line 0x%0h slice %0d recall %0d index %0d gen %0d", cycle, host, bi_msg.line,
+               bi_msg.id.slice, bi_msg.id.recall, bi_msg.id.index, bi_msg.id.gen);
+
+    if (!bi) fail($sformatf("host %0d: BI of line 0x%0h in a build without back-invalidation", host, bi_msg.line));
+    if (bi_msg.line[0] != bi_msg.id.slice)
+      fail($sformatf("host %0d: BI of line 0x%0h from slice %0d", host, bi_msg.line, bi_msg.id.slice));
+    if (bi_msg.id.recall) begin
+      int unsigned slot = bi_msg.id.index[RECALL_IDX_W-1:0];
+      logic [LINE_ADDR_W:0] use_key = {bi_msg.id.gen, bi_msg.line};
+      recall_bis++;
+      if (bi_msg.id.index[LOCK_IDX_W-1:RECALL_IDX_W] != '0)
+        fail($sformatf("host %0d: recall BI of line 0x%0h with index %0d", host, bi_msg.line, bi_msg.id.index));
+      if (!recall_used[bi_msg.id.slice][slot] || recall_use[bi_msg.id.slice][slot] != use_key) recalls++;
+      recall_used[bi_msg.id.slice][slot] = 1'b1;
+      recall_use[bi_msg.id.slice][slot] = use_key;
+    end
+
+    // one BI of a line pending per host
+    if (bi_latest.exists(key) && !bi_latest[key].answered && !bi_latest[key].timed_out) begin
+      lam_bi_seen earlier = bi_latest[key];
+      if (!marked[host] && !maybe_marked[host] && cycle < earlier.earliest_request + timeout_min)
+        fail($sformatf("host %0d: BI of line 0x%0h while the one first valid at %0d is pending", host, bi_msg.line,
+                       earlier.first_cycle));
+      earlier.timed_out = 1'b1;
+    end
+    bi_latest[key] = seen;
+    bi_unchecked.push_back(seen);
+  endfunction
+
+  function void bi_ack(int unsigned host, lam_bi_id_t id);
+    lam_bi_seen seen;
+    bi_acks++;
+    for (int i = 0; i < bi_pending[host].size(); i++) begin
+      if (bi_pending[host][i].bi.id == id) begin
+        seen = bi_pending[host][i];
+        bi_pending[host].delete(i);
+        break;
+      end
+    end
+    if (seen == null) begin
+      bi_strays++;
+      return;
+    end
+    seen.answered = 1'b1;
+    seen.ack_cycle = cycle;
+    if (cycle - seen.first_cycle > max_bi_answer) max_bi_answer = cycle - seen.first_cycle;
+    bi_end(seen);
+  endfunction
+
+  // A recall BI that ends removes its host from the line's holders.
+  function void bi_end(lam_bi_seen seen);
+    seen.holder_at_end = lam_model_holders(seen.bi.line) >> seen.host & 1;
+    if (seen.bi.id.recall) lam_model_bi_end(int'(seen.host), seen.bi.line);
+  endfunction
+
+  // Every BI still pending for a marked host ends at once.
+  function void infer_mark(int unsigned host);
+    lam_mark_event_t event_item;
+    if (marked[host]) return;
+    marked[host] = 1'b1;
+    maybe_marked[host] = 1'b1;
+    bi_timeouts++;
+    for (int i = 0; i < bi_pending[host].size(); i++) begin
+      bi_pending[host][i].timed_out = 1'b1;
+      bi_end(bi_pending[host][i]);
+    end
+    bi_pending[host].delete();
+    if (bi_presented[host] != null) bi_presented[host].timed_out = 1'b1;
+    event_item.due = cycle + MarkRecords - 1;
+    event_item.kind = EV_MARK;
+    event_item.hosts = NUM_HOSTS'(1) << host;
+    mark_events.push_back(event_item);
+  endfunction
+
+  function void unmark(logic [NUM_HOSTS-1:0] hosts);
+    lam_mark_event_t event_item;
+    foreach (hosts[h]) begin
+      if (!hosts[h]) continue;
+      marked[h] = 1'b0;
+      maybe_marked[h] = 1'b0;
+    end
+    foreach (mark_events[i]) mark_events[i].hosts &= ~hosts;
+    event_item.due = cycle + UnmarkRecords - 1;
+    event_item.kind = EV_UNMARK;
+    event_item.hosts = hosts;
+    mark_events.push_back(event_item);
+  endfunction
+
+  function void sample_bi();
+    logic [NUM_HOSTS-1:0] valid, ready, ack_valid, ack_ready;
+    lam_bi_t [NUM_HOSTS-1:0] bis;
+    lam_bi_ack_t [NUM_HOSTS-1:0] acks;
+    logic psel, penable, pwrite, pready;
+    logic [APB_ADDR_W-1:0] paddr;
+    logic [APB_DATA_W-1:0] pwdata;
+
+    if ($root.tb.dut.rst_n !== 1'b1) return;
+    valid = $root.tb.dut.bi_valid;
+    ready = $root.tb.dut.bi_ready;
+    bis = $root.tb.dut.bi;
+    ack_valid = $root.tb.dut.bi_ack_valid;
+    ack_ready = $root.tb.dut.bi_ack_ready;
+    acks = $root.tb.dut.bi_ack;
+    psel = $root.tb.dut.apb_psel;
+    penable = $root.tb.dut.apb_penable;
+    pwrite = $root.tb.dut.apb_pwrite;
+    pready = $root.tb.dut.apb_pready;
+    paddr = $root.tb.dut.apb_paddr;
+    pwdata = $root.tb.dut.apb_pwdata;
+
+    // register writes take effect at the end of the setup cycle
+    if (psel && !penable && pwrite) begin
+      if (bi && paddr == REG_BI_TIMEOUT) begin
+        int unsigned value = pwdata[BI_TIMEOUT_W-1:0] == 0 ? 1 : int'(pwdata[BI_TIMEOUT_W-1:0]);
+        if (value < timeout_min) timeout_min = value;
+        if (value > timeout_max) timeout_max = value;
+      end
+      if (bi && paddr == REG_BI_UNRESP && pwdata[NUM_HOSTS-1:0] != '0) unmark(pwdata[NUM_HOSTS-1:0]);
+      if (paddr >= REG_EXTENT && !extent_update) begin
+        extent_update = 1'b1;
+        extent_update_cycle = cycle;
+      end
+    end
+    if (psel && penable && pready && paddr >= REG_EXTENT) extent_update = 1'b0;
+
+    foreach (valid[h]) begin
+      if (valid[h] && bi_presented[h] == null) bi_first_valid(h, bis[h]);
+      if (valid[h] && ready[h]) begin
+        lam_bi_seen seen = bi_presented[h];
+        seen.taken = 1'b1;
+        seen.taken_cycle = cycle;
+        bis_taken++;
+        if (!seen.timed_out) bi_pending[h].push_back(seen);
+        bi_presented[h] = null;
+      end
+      if (!valid[h]) bi_presented[h] = null;
+      if (ack_valid[h] && ack_ready[h]) bi_ack(h, acks[h].id);
+    end
+  endfunction
+
+  // Each BI is checked once the records of seven more cycles are in. A BI
+  // unanswered T - 2 cycles after it was first valid has surely timed out,
+  // and one unanswered T cycles after its earliest request may have.
+  function void bi_checks(bit all = 1'b0);
+    while (bi_unchecked.size() > 0 && (all || bi_unchecked[0].first_cycle + BiRecordLead <= cycle)) begin
+      lam_bi_seen seen = bi_unchecked.pop_front();
+      bit holder = (lam_model_holders(seen.bi.line) >> seen.host) & 1;
+      if (!holder && !((seen.answered || seen.timed_out) && seen.holder_at_end))
+        fail($sformatf("host %0d: BI of line 0x%0h (recall %0d) first valid at %0d, and the host is not a recorded holder",
+                       seen.host, seen.bi.line, seen.bi.id.recall, seen.first_cycle));
+    end
+
+    foreach (bi_pending[h]) begin
+      lam_bi_seen oldest[$] = bi_pending[h];
+      if (bi_presented[h] != null && !bi_presented[h].timed_out) oldest.push_back(bi_presented[h]);
+      foreach (oldest[i]) begin
+        if (cycle >= oldest[i].earliest_request + timeout_min) maybe_marked[h] = 1'b1;
+        if (cycle + BiValidDelay >= oldest[i].first_cycle + timeout_max) begin
+          infer_mark(h);
+          break;
+        end
+      end
+    end
+
+    foreach (open_read_s[i]) refusal_conditions(open_read_s[i]);
+
+    for (int i = 0; i < mark_events.size(); i++) begin
+      if (mark_events[i].due > cycle) continue;
+      if (mark_events[i].hosts != '0) begin
+        lam_event ev = new();
+        ev.kind = mark_events[i].kind;
+        ev.cycle = cycle;
+        ev.hosts = mark_events[i].hosts;
+        replay.push_back(ev);
+      end
+      mark_events.delete(i);
+      i--;
+    end
+  endfunction
+
+  function void bi_report();
+    $display("BI: %0d first valid, %0d taken, %0d BI_ACKs (%0d strays), %0d recall BIs in %0d recalls, %0d timeouts seen, longest answer %0d cycles",
+             bis_seen, bis_taken, bi_acks, bi_strays, recall_bis, recalls, bi_timeouts, max_bi_answer);
+    $display("BI: %0d READ_S records, %0d granted, %0d grants refused, %0d EVICT records, %0d changes waited for holders",
+             read_s_records, grants, grants_refused, evict_records, change_waits);
+  endfunction
+
+  function void bi_reset();
+    foreach (bi_presented[h]) begin
+      bi_presented[h] = null;
+      bi_pending[h].delete();
+      marked[h] = 1'b0;
+      maybe_marked[h] = 1'b0;
+    end
+    bi_unchecked.delete();
+    bi_latest.delete();
+    holder_since.delete();
+    mark_events.delete();
+    timeout_min = BI_TIMEOUT_RESET;
+    timeout_max = BI_TIMEOUT_RESET;
+    extent_update = 1'b0;
+    open_read_s.delete();
+    foreach (read_s_open[s]) read_s_open[s] = 0;
+    set_lines.delete();
+    set_rewrites.delete();
+    foreach (recall_used[s, i]) recall_used[s][i] = 1'b0;
+  endfunction
+
   // PROGRESS
   function void watchdog();
     foreach (outstanding[h]) begin
@@ -730,6 +1158,7 @@ class lam_scoreboard;
       op_records[s] = 0;
       all_records[s] = 0;
       hit_records[s] = 0;
+      fetch_add_records[s] = 0;
       miss_records[s] = 0;
       read_errors[s] = 0;
       write_miss_errors[s] = 0;
@@ -766,6 +1195,7 @@ class lam_scoreboard;
       if (write_jobs[line].size() > 0)
         fail($sformatf("line 0x%0h: %s record with its memory write missing", line, write_jobs[line][0].kind.name()));
     end
+    bi_checks(1'b1);
   endfunction
 
   // Everything in flight is dropped, and the model restarts. The environment
@@ -787,6 +1217,7 @@ class lam_scoreboard;
       failed_writebacks[s].delete();
       flag_failures[s].delete();
     end
+    bi_reset();
     lam_model_reset(int'(combine), int'(half), int'(ecc), int'(cas128));
     lam_model_set_bi(int'(bi));
     model_errors = 0;
