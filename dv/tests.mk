@@ -91,7 +91,9 @@ DV_TESTS := \
   flush_failure_before_wait_early \
   flush_failure_reported_once_early \
   strided_read_misses \
-  host_queue_other_slice
+  host_queue_other_slice \
+  bi_random bi_random_early bi_random_errors \
+  target_read_s_hit target_read_s_stream bi_write_eight_holders bi_hot_line_readers
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,
