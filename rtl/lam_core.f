@@ -40,6 +40,7 @@ slice/lam_lcache_issue.sv
 slice/lam_lcache_pipe.sv
 slice/lam_lcache_retire.sv
 slice/lam_flush.sv
+slice/lam_sfilt.sv
 slice/lam_slice.sv
 // front end and top
 front/lam_hport.sv
