@@ -16,6 +16,7 @@
 ../rtl/chk/lam_resp_chk.sv
 ../rtl/chk/lam_sarb_chk.sv
 ../rtl/chk/lam_secded_chk.sv
+../rtl/chk/lam_sfilt_chk.sv
 ../rtl/chk/lam_slice_chk.sv
 ../rtl/chk/lam_top_chk.sv
 ../rtl/chk/lam_xtbl_chk.sv
