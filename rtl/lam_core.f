@@ -40,6 +40,8 @@ slice/lam_lcache_issue.sv
 slice/lam_lcache_pipe.sv
 slice/lam_lcache_retire.sv
 slice/lam_flush.sv
+slice/lam_bi_trk_pick.sv
+slice/lam_bi_trk.sv
 slice/lam_slice.sv
 // front end and top
 front/lam_hport.sv
