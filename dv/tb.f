@@ -2,6 +2,7 @@
 +incdir+tests
 +incdir+model
 ../rtl/chk/lam_alu_chk.sv
+../rtl/chk/lam_bi_trk_chk.sv
 ../rtl/chk/lam_csr_chk.sv
 ../rtl/chk/lam_fifo_chk.sv
 ../rtl/chk/lam_flush_chk.sv

@@ -1,0 +1,471 @@
+// Assertions for lam_bi_trk, bound into every instance.
+module lam_bi_trk_chk
+  import lam_pkg::*;
+#(
+    parameter  int unsigned SLICE_ID      = 0,
+    parameter  int unsigned QUEUE_DEPTH   = 2,
+    localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1),
+    localparam int unsigned SOURCE_W      = $clog2(BI_SOURCES),
+    localparam int unsigned BACKLOG_W     = 8
+) (
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               lock_bi_req_valid,
+    input logic         [  LOCK_IDX_W-1:0]                    lock_bi_req_lock,
+    input logic         [ LINE_ADDR_W-1:0]                    lock_bi_req_line,
+    input logic         [   NUM_HOSTS-1:0]                    lock_bi_req_hosts,
+    input logic                                               bi_lock_done_valid,
+    input logic         [  LOCK_IDX_W-1:0]                    bi_lock_done_lock,
+    input logic                                               sfilt_bi_recall_valid,
+    input logic         [RECALL_IDX_W-1:0]                    sfilt_bi_recall_slot,
+    input logic         [ LINE_ADDR_W-1:0]                    sfilt_bi_recall_line,
+    input logic         [   NUM_HOSTS-1:0]                    sfilt_bi_recall_hosts,
+    input logic                                               bi_sfilt_recall_done_valid,
+    input logic         [RECALL_IDX_W-1:0]                    bi_sfilt_recall_done_slot,
+    input logic         [   NUM_HOSTS-1:0]                    slice_hport_bi_valid,
+    input lam_bi_t      [   NUM_HOSTS-1:0]                    slice_hport_bi,
+    input logic         [   NUM_HOSTS-1:0]                    hport_slice_bi_ready,
+    input logic         [   NUM_HOSTS-1:0]                    hport_slice_bi_ack_valid,
+    input lam_bi_id_t   [   NUM_HOSTS-1:0]                    hport_slice_bi_ack,
+    input logic         [BI_TIMEOUT_W-1:0]                    csr_bi_timeout,
+    input logic         [   NUM_HOSTS-1:0]                    csr_unresp,
+    input logic         [   NUM_HOSTS-1:0]                    bi_csr_timeout,
+    input logic                                               bi_csr_err_valid,
+    input lam_err_rec_t                                       bi_csr_err,
+    input logic                                               bi_evt_sent,
+    input logic                                               bi_evt_timeout,
+    input logic                                               bi_evt_stray,
+    input logic         [  BI_SOURCES-1:0]                    busy_q,
+    input logic         [  BI_SOURCES-1:0][    NUM_HOSTS-1:0] send_q,
+    input logic         [  BI_SOURCES-1:0][    NUM_HOSTS-1:0] pend_q,
+    input logic         [   NUM_HOSTS-1:0]                    ack_match,
+    input logic         [   NUM_HOSTS-1:0]                    ack_stray,
+    input logic         [   NUM_HOSTS-1:0]                    timeout_hosts,
+    input logic         [    SOURCE_W-1:0]                    timeout_source_q,
+    input logic         [   NUM_HOSTS-1:0]                    clear_hosts,
+    input logic                                               load_valid_q,
+    input logic         [      HOST_W-1:0]                    load_host_q,
+    input logic         [   NUM_HOSTS-1:0]                    queue_push,
+    input logic         [   NUM_HOSTS-1:0]                    queue_pop,
+    input logic         [   NUM_HOSTS-1:0][QUEUE_COUNT_W-1:0] queue_count,
+    input logic         [   BACKLOG_W-1:0]                    sent_backlog_q,
+    input logic         [   BACKLOG_W-1:0]                    timeout_backlog_q,
+    input logic         [   BACKLOG_W-1:0]                    stray_backlog_q
+);
+
+  localparam logic SLICE_BIT_VALUE = SLICE_ID[0];
+  localparam logic [BACKLOG_W-1:0] BACKLOG_MAX = '1;
+  localparam longint TIMEOUT_STAGES = 2;
+  localparam longint TIMEOUT_QUEUE = longint'(BI_SOURCES);
+
+  typedef logic [NUM_HOSTS-1:0] host_mask_t;
+
+  function automatic logic [HOST_W-1:0] lowest_host(host_mask_t hosts);
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      if (hosts[host]) begin
+        return HOST_W'(host);
+      end
+    end
+    return '0;
+  endfunction
+
+  logic [SOURCE_W-1:0] lock_source;
+  logic [SOURCE_W-1:0] done_source;
+
+  assign lock_source = SOURCE_W'(lock_bi_req_lock);
+  assign done_source = SOURCE_W'(bi_lock_done_lock);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // SOURCES OF THE CYCLE
+  logic       [BI_SOURCES-1:0] request;
+  host_mask_t [BI_SOURCES-1:0] request_hosts;
+  logic       [BI_SOURCES-1:0] done;
+
+  always_comb begin
+    request = '0;
+    request_hosts = '0;
+    done = '0;
+    if (lock_bi_req_valid) begin
+      request[lock_source] = 1'b1;
+      request_hosts[lock_source] = lock_bi_req_hosts;
+    end
+    if (sfilt_bi_recall_valid) begin
+      request[LOCK_ENTRIES+int'(sfilt_bi_recall_slot)] = 1'b1;
+      request_hosts[LOCK_ENTRIES+int'(sfilt_bi_recall_slot)] = sfilt_bi_recall_hosts;
+    end
+    if (bi_lock_done_valid) begin
+      done[done_source] = 1'b1;
+    end
+    if (bi_sfilt_recall_done_valid) begin
+      done[LOCK_ENTRIES+int'(bi_sfilt_recall_done_slot)] = 1'b1;
+    end
+  end
+
+  // SHADOW OF EVERY USE
+  // A use runs from a request to its done report. open_q holds the pairs
+  // that have not ended, sent_q those whose BI a port has taken.
+  logic        [ BI_SOURCES-1:0]               outstanding_q;
+  logic        [ BI_SOURCES-1:0]               gen_q;
+  logic        [LINE_ADDR_W-1:0]               line_q          [BI_SOURCES];
+  longint                                      asked_cycle_q   [BI_SOURCES];
+  int unsigned                                 timeout_cycles_q[BI_SOURCES];
+  host_mask_t  [ BI_SOURCES-1:0]               open_q;
+  host_mask_t  [ BI_SOURCES-1:0]               sent_q;
+  host_mask_t                                  own_mark_q;
+  longint                                      cycle_q;
+  logic        [LINE_ADDR_W-1:0]               timeout_line_q;
+
+  host_mask_t                                  marked;
+  host_mask_t  [ BI_SOURCES-1:0]               ack_end;
+  host_mask_t  [ BI_SOURCES-1:0]               timeout_end;
+  host_mask_t  [ BI_SOURCES-1:0]               mark_end;
+  host_mask_t  [ BI_SOURCES-1:0]               open_next;
+  host_mask_t                                  ack_expected;
+  logic        [  NUM_HOSTS-1:0][SOURCE_W-1:0] ack_source;
+  logic        [  NUM_HOSTS-1:0][SOURCE_W-1:0] bi_source;
+  host_mask_t                                  ack_known;
+
+  assign marked = csr_unresp | own_mark_q;
+
+  // BI_ACKS THAT MUST MATCH
+  // Decoded here from the identifier, apart from the tracker's own match.
+  always_comb begin
+    ack_end = '0;
+    ack_expected = '0;
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      ack_source[host] = {hport_slice_bi_ack[host].recall, hport_slice_bi_ack[host].index};
+      bi_source[host] = {slice_hport_bi[host].id.recall, slice_hport_bi[host].id.index};
+      ack_known[host] = (hport_slice_bi_ack[host].slice == SLICE_BIT_VALUE)
+          && (!hport_slice_bi_ack[host].recall
+              || (int'(hport_slice_bi_ack[host].index) < RECALL_SLOTS));
+      if (hport_slice_bi_ack_valid[host] && ack_known[host] && !marked[host]
+          && open_q[ack_source[host]][host] && sent_q[ack_source[host]][host]
+          && (hport_slice_bi_ack[host].gen == gen_q[ack_source[host]])) begin
+        ack_expected[host] = 1'b1;
+        ack_end[ack_source[host]][host] = 1'b1;
+      end
+    end
+  end
+
+  // ENDS BY TIMEOUT AND BY MARK
+  always_comb begin
+    timeout_end = '0;
+    if (timeout_hosts != '0) begin
+      timeout_end[timeout_source_q] = timeout_hosts & open_q[timeout_source_q];
+    end
+    for (int source = 0; source < BI_SOURCES; source++) begin
+      mark_end[source] = open_q[source] & clear_hosts & ~ack_end[source] & ~timeout_end[source];
+      if (request[source]) begin
+        open_next[source] = request_hosts[source] & ~clear_hosts;
+      end else begin
+        open_next[source] = open_q[source] & ~ack_end[source] & ~timeout_end[source]
+            & ~mark_end[source];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+      gen_q <= '0;
+      open_q <= '0;
+      sent_q <= '0;
+      own_mark_q <= '0;
+      cycle_q <= 0;
+    end else begin
+      cycle_q <= cycle_q + 1;
+      outstanding_q <= (outstanding_q | request) & ~done;
+      gen_q <= gen_q ^ request;
+      open_q <= open_next;
+      own_mark_q <= (own_mark_q | timeout_hosts) & ~csr_unresp;
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (queue_pop[host]) begin
+          sent_q[bi_source[host]][host] <= 1'b1;
+        end
+      end
+      for (int source = 0; source < BI_SOURCES; source++) begin
+        if (request[source]) begin
+          sent_q[source] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    timeout_line_q <= line_q[timeout_source_q];
+    for (int source = 0; source < BI_SOURCES; source++) begin
+      if (request[source]) begin
+        line_q[source] <= (source < LOCK_ENTRIES) ? lock_bi_req_line : sfilt_bi_recall_line;
+        asked_cycle_q[source] <= cycle_q;
+        timeout_cycles_q[source] <= (csr_bi_timeout == '0) ? 1 : int'(csr_bi_timeout);
+      end
+    end
+  end
+
+  // REQUESTS
+  // A source asks again only after its done report.
+  ask_when_idle_m :
+  assume property (lock_bi_req_valid |-> !outstanding_q[lock_source]);
+
+  recall_when_idle_m :
+  assume property (sfilt_bi_recall_valid
+      |-> !outstanding_q[LOCK_ENTRIES+int'(sfilt_bi_recall_slot)]);
+
+  busy_within_use_a :
+  assert property ((busy_q & ~outstanding_q) == '0);
+
+  // PAIRS
+  // The tracker's masks hold exactly the open pairs, so no pair ends without
+  // an answer, its timeout or its host's mark, and none ends twice.
+  masks_are_open_pairs_a :
+  assert property ((send_q | pend_q) == open_q);
+
+  unsent_never_taken_a :
+  assert property ((send_q & sent_q) == '0);
+
+  ack_match_exact_a :
+  assert property (ack_match == ack_expected);
+
+  ack_stray_rest_a :
+  assert property (ack_stray == (hport_slice_bi_ack_valid & ~ack_expected));
+
+  timeout_of_open_pairs_a :
+  assert property (timeout_hosts != '0
+      |-> (timeout_hosts & ~open_q[timeout_source_q]) == '0
+          && (timeout_hosts & ack_end[timeout_source_q]) == '0);
+
+  // Every other host of the source is answered or marked in the same cycle,
+  // so the source ends.
+  timeout_takes_all_a :
+  assert property (timeout_hosts != '0
+      |-> (open_q[timeout_source_q] & ~ack_end[timeout_source_q] & ~timeout_hosts & ~marked)
+          == '0);
+
+  clear_only_marked_a :
+  assert property (clear_hosts == (marked | timeout_hosts));
+
+  // TIMEOUT WINDOW
+  // A timeout comes no earlier than the timeout stages after its deadline,
+  // and every pair ends by then plus one cycle for each other source.
+  timeout_not_early_a :
+  assert property (timeout_hosts != '0
+      |-> cycle_q >= asked_cycle_q[timeout_source_q]
+          + longint'(timeout_cycles_q[timeout_source_q]) + TIMEOUT_STAGES);
+
+  for (genvar source = 0; source < BI_SOURCES; source++) begin : gen_source
+    pair_ends_in_time_a :
+    assert property (open_q[source] != '0
+        |-> cycle_q <= asked_cycle_q[source] + longint'(timeout_cycles_q[source])
+            + TIMEOUT_STAGES + TIMEOUT_QUEUE);
+  end
+
+  // BIS TO THE PORTS
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_host
+    bi_of_open_pair_a :
+    assert property (queue_pop[host]
+        |-> open_q[bi_source[host]][host] && !sent_q[bi_source[host]][host]);
+
+    bi_fields_a :
+    assert property (queue_pop[host]
+        |-> slice_hport_bi[host].id.slice == SLICE_BIT_VALUE
+            && (!slice_hport_bi[host].id.recall
+                || int'(slice_hport_bi[host].id.index) < RECALL_SLOTS)
+            && slice_hport_bi[host].id.gen == gen_q[bi_source[host]]
+            && slice_hport_bi[host].line == line_q[bi_source[host]]);
+
+    no_bi_to_marked_host_a :
+    assert property (slice_hport_bi_valid[host] |-> !marked[host]);
+
+    bi_held_until_taken_a :
+    assert property (slice_hport_bi_valid[host] && !hport_slice_bi_ready[host]
+        |=> (slice_hport_bi_valid[host] && $stable(
+        slice_hport_bi[host]
+    )) || marked[host]);
+
+    bi_known_a :
+    assert property (slice_hport_bi_valid[host] |-> !$isunknown(slice_hport_bi[host]));
+
+    // QUEUE
+    queue_count_range_a :
+    assert property (int'(queue_count[host]) <= QUEUE_DEPTH);
+
+    queue_credit_a :
+    assert property (int'(queue_count[host])
+        + int'(load_valid_q && load_host_q == HOST_W'(host)) <= QUEUE_DEPTH);
+
+    queue_count_step_a :
+    assert property (1'b1 |=> int'(queue_count[host]) == ($past(
+        clear_hosts[host]
+    ) ? 0 : int'($past(
+        queue_count[host]
+    )) + int'($past(
+        queue_push[host]
+    )) - int'($past(
+        queue_pop[host]
+    ))));
+
+    queue_valid_a :
+    assert property (slice_hport_bi_valid[host] == (queue_count[host] != '0 && !marked[host]));
+
+    no_push_to_cleared_host_a :
+    assert property (queue_push[host] |-> !clear_hosts[host]);
+  end
+
+  // DONE REPORTS
+  // Exactly one report a use, after every pair has ended.
+  lock_done_once_a :
+  assert property (bi_lock_done_valid
+      |-> outstanding_q[done_source] && !busy_q[done_source] && open_q[done_source] == '0);
+
+  recall_done_once_a :
+  assert property (bi_sfilt_recall_done_valid
+      |-> outstanding_q[LOCK_ENTRIES+int'(bi_sfilt_recall_done_slot)]
+          && !busy_q[LOCK_ENTRIES+int'(bi_sfilt_recall_done_slot)]);
+
+  // ERRORS
+  err_when_cause_a :
+  assert property (1'b1 |=> bi_csr_err_valid == $past(timeout_hosts != '0 || ack_stray != '0));
+
+  host_mask_t stray_past_q;
+
+  always_ff @(posedge clk) begin
+    stray_past_q <= ack_stray;
+  end
+
+  err_timeout_first_a :
+  assert property (timeout_hosts != '0 |=> bi_csr_err.cls == ERR_BI_TIMEOUT
+      && bi_csr_err.host == lowest_host(
+      bi_csr_timeout
+  ) && bi_csr_err.addr == ADDR_W'({timeout_line_q, LINE_OFFSET_W'(0)}));
+
+  err_stray_a :
+  assert property (timeout_hosts == '0 && ack_stray != '0 |=> bi_csr_err.cls == ERR_BI_STRAY
+      && bi_csr_err.addr == '0 && bi_csr_err.host == lowest_host(
+      stray_past_q
+  ));
+
+  timeout_pulse_a :
+  assert property (1'b1 |=> bi_csr_timeout == $past(timeout_hosts));
+
+  // EVENTS
+  // Each backlog holds exactly the events not yet pulsed. The sent backlog
+  // is bounded by the queues, so it never saturates. Once the others have
+  // saturated, their counts are no longer exact and are not checked.
+  sent_backlog_bound_a :
+  assert property (int'(sent_backlog_q) <= NUM_HOSTS * QUEUE_DEPTH + 1);
+
+  longint sent_seen_q;
+  longint sent_pulsed_q;
+  longint timeout_seen_q;
+  longint timeout_pulsed_q;
+  longint stray_seen_q;
+  longint stray_pulsed_q;
+  logic   timeout_saturated_q;
+  logic   stray_saturated_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_seen_q <= 0;
+      sent_pulsed_q <= 0;
+      timeout_seen_q <= 0;
+      timeout_pulsed_q <= 0;
+      stray_seen_q <= 0;
+      stray_pulsed_q <= 0;
+      timeout_saturated_q <= 1'b0;
+      stray_saturated_q <= 1'b0;
+    end else begin
+      sent_seen_q <= sent_seen_q + longint'($countones(queue_pop));
+      sent_pulsed_q <= sent_pulsed_q + longint'(bi_evt_sent);
+      timeout_seen_q <= timeout_seen_q + longint'($countones(timeout_hosts));
+      timeout_pulsed_q <= timeout_pulsed_q + longint'(bi_evt_timeout);
+      stray_seen_q <= stray_seen_q + longint'($countones(ack_stray));
+      stray_pulsed_q <= stray_pulsed_q + longint'(bi_evt_stray);
+      timeout_saturated_q <= timeout_saturated_q || (timeout_backlog_q == BACKLOG_MAX);
+      stray_saturated_q <= stray_saturated_q || (stray_backlog_q == BACKLOG_MAX);
+    end
+  end
+
+  sent_counted_a :
+  assert property (sent_seen_q - sent_pulsed_q == longint'(sent_backlog_q));
+
+  timeout_counted_a :
+  assert property (!timeout_saturated_q && timeout_backlog_q != BACKLOG_MAX
+      |-> timeout_seen_q - timeout_pulsed_q == longint'(timeout_backlog_q));
+
+  stray_counted_a :
+  assert property (!stray_saturated_q && stray_backlog_q != BACKLOG_MAX
+      |-> stray_seen_q - stray_pulsed_q == longint'(stray_backlog_q));
+
+  pulse_while_backlog_a :
+  assert property ({bi_evt_sent, bi_evt_timeout, bi_evt_stray}
+      == {sent_backlog_q != '0, timeout_backlog_q != '0, stray_backlog_q != '0});
+
+  // KNOWN CONTROL
+  control_known_a :
+  assert property (!$isunknown(
+      {
+        slice_hport_bi_valid,
+        bi_lock_done_valid,
+        bi_sfilt_recall_done_valid,
+        bi_csr_timeout,
+        bi_csr_err_valid,
+        bi_evt_sent,
+        bi_evt_timeout,
+        bi_evt_stray
+      }
+  ));
+
+endmodule
+
+bind lam_bi_trk lam_bi_trk_chk #(
+    .SLICE_ID   (SLICE_ID),
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) bi_trk_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .lock_bi_req_valid         (lock_bi_req_valid),
+    .lock_bi_req_lock          (lock_bi_req_lock),
+    .lock_bi_req_line          (lock_bi_req_line),
+    .lock_bi_req_hosts         (lock_bi_req_hosts),
+    .bi_lock_done_valid        (bi_lock_done_valid),
+    .bi_lock_done_lock         (bi_lock_done_lock),
+    .sfilt_bi_recall_valid     (sfilt_bi_recall_valid),
+    .sfilt_bi_recall_slot      (sfilt_bi_recall_slot),
+    .sfilt_bi_recall_line      (sfilt_bi_recall_line),
+    .sfilt_bi_recall_hosts     (sfilt_bi_recall_hosts),
+    .bi_sfilt_recall_done_valid(bi_sfilt_recall_done_valid),
+    .bi_sfilt_recall_done_slot (bi_sfilt_recall_done_slot),
+    .slice_hport_bi_valid      (slice_hport_bi_valid),
+    .slice_hport_bi            (slice_hport_bi),
+    .hport_slice_bi_ready      (hport_slice_bi_ready),
+    .hport_slice_bi_ack_valid  (hport_slice_bi_ack_valid),
+    .hport_slice_bi_ack        (hport_slice_bi_ack),
+    .csr_bi_timeout            (csr_bi_timeout),
+    .csr_unresp                (csr_unresp),
+    .bi_csr_timeout            (bi_csr_timeout),
+    .bi_csr_err_valid          (bi_csr_err_valid),
+    .bi_csr_err                (bi_csr_err),
+    .bi_evt_sent               (bi_evt_sent),
+    .bi_evt_timeout            (bi_evt_timeout),
+    .bi_evt_stray              (bi_evt_stray),
+    .busy_q                    (busy_q),
+    .send_q                    (send_q),
+    .pend_q                    (pend_q),
+    .ack_match                 (ack_match),
+    .ack_stray                 (ack_stray),
+    .timeout_hosts             (timeout_hosts),
+    .timeout_source_q          (timeout_source_q),
+    .clear_hosts               (clear_hosts),
+    .load_valid_q              (load_valid_q),
+    .load_host_q               (load_host_q),
+    .queue_push                (queue_push),
+    .queue_pop                 (queue_pop),
+    .queue_count               (queue_count),
+    .sent_backlog_q            (sent_backlog_q),
+    .timeout_backlog_q         (timeout_backlog_q),
+    .stray_backlog_q           (stray_backlog_q)
+);
