@@ -2,6 +2,7 @@
 +incdir+tests
 +incdir+model
 ../rtl/chk/lam_alu_chk.sv
+../rtl/chk/lam_bi_trk_chk.sv
 ../rtl/chk/lam_csr_chk.sv
 ../rtl/chk/lam_fifo_chk.sv
 ../rtl/chk/lam_flush_chk.sv
@@ -16,6 +17,7 @@
 ../rtl/chk/lam_resp_chk.sv
 ../rtl/chk/lam_sarb_chk.sv
 ../rtl/chk/lam_secded_chk.sv
+../rtl/chk/lam_sfilt_chk.sv
 ../rtl/chk/lam_slice_chk.sv
 ../rtl/chk/lam_top_chk.sv
 ../rtl/chk/lam_xtbl_chk.sv
