@@ -92,7 +92,7 @@ DV_TESTS := \
   flush_failure_reported_once_early \
   strided_read_misses \
   host_queue_other_slice \
-  bi_random bi_random_early bi_random_errors \
+  bi_checker bi_random bi_random_early bi_random_errors \
   target_read_s_hit target_read_s_stream bi_write_eight_holders bi_hot_line_readers
 DV_RANDOM_START := random_mix reset_traffic
 

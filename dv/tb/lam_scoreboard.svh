@@ -81,6 +81,22 @@ class lam_event;
   logic [NUM_HOSTS-1:0] hosts;  // EV_MARK, EV_UNMARK
 endclass
 
+// The BI channels and the APB requester as seen at one edge.
+typedef struct packed {
+  logic [NUM_HOSTS-1:0] valid;
+  logic [NUM_HOSTS-1:0] ready;
+  lam_bi_t [NUM_HOSTS-1:0] bis;
+  logic [NUM_HOSTS-1:0] ack_valid;
+  logic [NUM_HOSTS-1:0] ack_ready;
+  lam_bi_ack_t [NUM_HOSTS-1:0] acks;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic pready;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+} lam_bi_port_t;
+
 // A BI from the cycle in which it is first valid at its port until it ends.
 class lam_bi_seen;
   int unsigned host;
@@ -107,6 +123,8 @@ class lam_scoreboard;
 
   int unsigned errors;
   int unsigned error_limit = 20;
+  bit errors_expected;  // a checker test: failures are counted and printed as notes
+  bit sample_ports = 1'b1;
   int model_errors;
   bit verbose;
   longint unsigned cycle;
@@ -167,6 +185,10 @@ class lam_scoreboard;
 
   function void fail(string message);
     errors++;
+    if (errors_expected) begin
+      $display("[%0d] expected failure: %s", cycle, message);
+      return;
+    end
     $error("[%0d] %s", cycle, message);
     if (errors >= error_limit) $fatal(1, "too many errors");
   endfunction
@@ -541,7 +563,7 @@ class lam_scoreboard;
   // REPLAY
   function void step(longint unsigned cycle);
     this.cycle = cycle;
-    sample_bi();
+    if (sample_ports) sample_bi();
     bi_checks();
     while (replay.size() > 0) begin
       lam_event ev = replay[0];
@@ -1008,45 +1030,42 @@ class lam_scoreboard;
   endfunction
 
   function void sample_bi();
-    logic [NUM_HOSTS-1:0] valid, ready, ack_valid, ack_ready;
-    lam_bi_t [NUM_HOSTS-1:0] bis;
-    lam_bi_ack_t [NUM_HOSTS-1:0] acks;
-    logic psel, penable, pwrite, pready;
-    logic [APB_ADDR_W-1:0] paddr;
-    logic [APB_DATA_W-1:0] pwdata;
-
+    lam_bi_port_t port;
     if ($root.tb.dut.rst_n !== 1'b1) return;
-    valid = $root.tb.dut.bi_valid;
-    ready = $root.tb.dut.bi_ready;
-    bis = $root.tb.dut.bi;
-    ack_valid = $root.tb.dut.bi_ack_valid;
-    ack_ready = $root.tb.dut.bi_ack_ready;
-    acks = $root.tb.dut.bi_ack;
-    psel = $root.tb.dut.apb_psel;
-    penable = $root.tb.dut.apb_penable;
-    pwrite = $root.tb.dut.apb_pwrite;
-    pready = $root.tb.dut.apb_pready;
-    paddr = $root.tb.dut.apb_paddr;
-    pwdata = $root.tb.dut.apb_pwdata;
+    port.valid = $root.tb.dut.bi_valid;
+    port.ready = $root.tb.dut.bi_ready;
+    port.bis = $root.tb.dut.bi;
+    port.ack_valid = $root.tb.dut.bi_ack_valid;
+    port.ack_ready = $root.tb.dut.bi_ack_ready;
+    port.acks = $root.tb.dut.bi_ack;
+    port.psel = $root.tb.dut.apb_psel;
+    port.penable = $root.tb.dut.apb_penable;
+    port.pwrite = $root.tb.dut.apb_pwrite;
+    port.pready = $root.tb.dut.apb_pready;
+    port.paddr = $root.tb.dut.apb_paddr;
+    port.pwdata = $root.tb.dut.apb_pwdata;
+    bi_ports(port);
+  endfunction
 
+  function void bi_ports(lam_bi_port_t port);
     // register writes take effect at the end of the setup cycle
-    if (psel && !penable && pwrite) begin
-      if (bi && paddr == REG_BI_TIMEOUT) begin
-        int unsigned value = pwdata[BI_TIMEOUT_W-1:0] == 0 ? 1 : int'(pwdata[BI_TIMEOUT_W-1:0]);
+    if (port.psel && !port.penable && port.pwrite) begin
+      if (bi && port.paddr == REG_BI_TIMEOUT) begin
+        int unsigned value = port.pwdata[BI_TIMEOUT_W-1:0] == 0 ? 1 : int'(port.pwdata[BI_TIMEOUT_W-1:0]);
         if (value < timeout_min) timeout_min = value;
         if (value > timeout_max) timeout_max = value;
       end
-      if (bi && paddr == REG_BI_UNRESP && pwdata[NUM_HOSTS-1:0] != '0) unmark(pwdata[NUM_HOSTS-1:0]);
-      if (paddr >= REG_EXTENT && !extent_update) begin
+      if (bi && port.paddr == REG_BI_UNRESP && port.pwdata[NUM_HOSTS-1:0] != '0) unmark(port.pwdata[NUM_HOSTS-1:0]);
+      if (port.paddr >= REG_EXTENT && !extent_update) begin
         extent_update = 1'b1;
         extent_update_cycle = cycle;
       end
     end
-    if (psel && penable && pready && paddr >= REG_EXTENT) extent_update = 1'b0;
+    if (port.psel && port.penable && port.pready && port.paddr >= REG_EXTENT) extent_update = 1'b0;
 
-    foreach (valid[h]) begin
-      if (valid[h] && bi_presented[h] == null) bi_first_valid(h, bis[h]);
-      if (valid[h] && ready[h]) begin
+    foreach (port.valid[h]) begin
+      if (port.valid[h] && bi_presented[h] == null) bi_first_valid(h, port.bis[h]);
+      if (port.valid[h] && port.ready[h]) begin
         lam_bi_seen seen = bi_presented[h];
         seen.taken = 1'b1;
         seen.taken_cycle = cycle;
@@ -1054,8 +1073,8 @@ class lam_scoreboard;
         if (!seen.timed_out) bi_pending[h].push_back(seen);
         bi_presented[h] = null;
       end
-      if (!valid[h]) bi_presented[h] = null;
-      if (ack_valid[h] && ack_ready[h]) bi_ack(h, acks[h].id);
+      if (!port.valid[h]) bi_presented[h] = null;
+      if (port.ack_valid[h] && port.ack_ready[h]) bi_ack(h, port.acks[h].id);
     end
   endfunction
 
@@ -1100,6 +1119,10 @@ class lam_scoreboard;
   endfunction
 
   function void bi_report();
+    int unsigned unsure = 0;
+    foreach (maybe_marked[h]) unsure += maybe_marked[h] && !marked[h];
+    $display("BI: %0d hosts surely marked and %0d more possibly marked, whose holdings the change check skipped",
+             marked.sum() with (int'(item)), unsure);
     $display("BI: %0d first valid, %0d taken, %0d BI_ACKs (%0d strays), %0d recall BIs in %0d recalls, %0d timeouts seen, longest answer %0d cycles",
              bis_seen, bis_taken, bi_acks, bi_strays, recall_bis, recalls, bi_timeouts, max_bi_answer);
     $display("BI: %0d READ_S records, %0d granted, %0d grants refused, %0d EVICT records, %0d changes waited for holders",

@@ -102,10 +102,271 @@ class bi_random_errors_test extends bi_random_test;
   endtask
 endclass
 
+
+// CHECKER CASES
+// Hand-made sequences of records, BIs and BI_ACKs fed to a scoreboard of
+// the test's own, each case with the number of failures it must give. The
+// engine takes no part, and the reference model is reloaded afterwards by
+// a reset.
+class bi_checker_test extends lam_test;
+  localparam int unsigned BiAckGapCycles = 10;
+
+  lam_scoreboard sb;
+  longint unsigned now;
+  logic [TAG_W-1:0] next_tag = '0;
+  logic [SEQ_W-1:0] next_seq = '0;
+
+  function void fresh();
+    sb = new(env.sb.combine, env.sb.half, env.sb.ecc, env.sb.cas128);
+    sb.sample_ports = 1'b0;
+    sb.errors_expected = 1'b1;
+    sb.reset();
+    lam_model_set_extent(0, 'hFF, 1);
+    now = 1000;
+  endfunction
+
+  // The actions of cycle now come before its step, as at an edge.
+  function void advance(int unsigned cycles = 1);
+    repeat (cycles) begin
+      sb.step(now);
+      now++;
+    end
+  endfunction
+
+  function logic [TAG_W-1:0] accept(int unsigned host, lam_op_e op, line_t line);
+    lam_host_req_t req = request(op, ET_U64, addr_of(line));
+    req.tag = next_tag++;
+    sb.cycle = now;
+    sb.accept(host, req, now);
+    return req.tag;
+  endfunction
+
+  function void record(int unsigned host, logic [TAG_W-1:0] tag, lam_op_e op, line_t line, bit grant = 1'b0);
+    lam_trace_t rec = '0;
+    rec.kind = TR_OP;
+    rec.host = HOST_W'(host);
+    rec.tag = tag;
+    rec.op = op;
+    rec.etype = ET_U64;
+    rec.line = line;
+    rec.seq = next_seq++;
+    rec.status = ST_OK;
+    rec.grant = grant;
+    sb.cycle = now;
+    sb.trace(slice_of(line), rec, now);
+  endfunction
+
+  function void respond(int unsigned host, logic [TAG_W-1:0] tag, bit grant = 1'b0);
+    lam_host_rsp_t rsp = '0;
+    rsp.tag = tag;
+    rsp.grant = grant;
+    sb.cycle = now;
+    sb.response(host, rsp, now, now);
+  endfunction
+
+  function lam_bi_port_t idle_port();
+    lam_bi_port_t port = '0;
+    port.ack_ready = '1;
+    return port;
+  endfunction
+
+  function lam_bi_t bi_msg(line_t line, bit recall, int unsigned index);
+    lam_bi_t msg;
+    msg.line = line;
+    msg.id.slice = line[0];
+    msg.id.recall = recall;
+    msg.id.index = LOCK_IDX_W'(index);
+    msg.id.gen = 1'b0;
+    return msg;
+  endfunction
+
+  // BI first valid and taken in this cycle
+  function void send_bi(int unsigned host, line_t line, bit recall = 1'b0, int unsigned index = 5, bit take = 1'b1);
+    lam_bi_port_t port = idle_port();
+    port.valid[host] = 1'b1;
+    port.ready[host] = take;
+    port.bis[host] = bi_msg(line, recall, index);
+    sb.cycle = now;
+    sb.bi_ports(port);
+  endfunction
+
+  function void send_ack(int unsigned host, line_t line, bit recall = 1'b0, int unsigned index = 5);
+    lam_bi_port_t port = idle_port();
+    port.ack_valid[host] = 1'b1;
+    port.acks[host].id = bi_msg(line, recall, index).id;
+    sb.cycle = now;
+    sb.bi_ports(port);
+  endfunction
+
+  function void expect_failures(string name, int unsigned count);
+    sb.final_check();
+    check(sb.errors == count, $sformatf("checker case %s: %0d failures, expected %0d", name, sb.errors, count));
+    $display("checker case %s: %0d failures, expected %0d", name, sb.errors, count);
+  endfunction
+
+  // Host 1 holds the line, host 2 writes it, host 1 answers the BI, and
+  // the WRITE is recorded gap cycles after the BI_ACK.
+  function void write_after_ack(line_t line, int unsigned gap);
+    logic [TAG_W-1:0] read_tag, write_tag;
+    read_tag = accept(1, OP_READ_S, line);
+    advance(4);
+    record(1, read_tag, OP_READ_S, line, 1'b1);
+    advance(2);
+    respond(1, read_tag, 1'b1);
+    write_tag = accept(2, OP_WRITE, line);
+    advance(6);
+    send_bi(1, line);
+    advance(3);
+    send_ack(1, line);
+    advance(gap);
+    record(2, write_tag, OP_WRITE, line);
+    advance(2);
+    respond(2, write_tag);
+    advance(10);
+  endfunction
+
+  virtual task run();
+    line_t line = make_line(0, 3, 77);
+    line_t neighbour = make_line(0, 3, 77 + 16);
+    logic [TAG_W-1:0] tag, other_tag;
+    if (!env.sb.bi) begin
+      $display("bi_checker: the build has no back-invalidation, so no case runs");
+      return;
+    end
+
+    fresh();
+    write_after_ack(line, BiAckGapCycles);
+    expect_failures("change ten cycles after the BI_ACK", 0);
+
+    fresh();
+    write_after_ack(line, BiAckGapCycles - 1);
+    expect_failures("change nine cycles after the BI_ACK", 1);
+
+    fresh();
+    send_bi(3, line);
+    advance(9);
+    send_ack(3, line);
+    advance(2);
+    expect_failures("BI to a host that never held the line", 1);
+
+    fresh();
+    tag = accept(1, OP_READ_S, line);
+    advance(4);
+    record(1, tag, OP_READ_S, line, 1'b1);
+    respond(1, tag, 1'b1);
+    other_tag = accept(2, OP_FETCH_ADD, line);
+    advance(30);
+    record(2, other_tag, OP_FETCH_ADD, line);
+    respond(2, other_tag);
+    advance(10);
+    expect_failures("change with a holder and no BI", 1);
+
+    fresh();
+    tag = accept(1, OP_READ_S, line);
+    advance(2);
+    send_bi(1, line);
+    advance(3);
+    send_ack(1, line);
+    advance(4);
+    record(1, tag, OP_READ_S, line, 1'b1);
+    respond(1, tag, 1'b1);
+    advance(10);
+    expect_failures("BI seven cycles ahead of its holder's grant record", 0);
+
+    fresh();
+    tag = accept(1, OP_READ_S, line);
+    advance(2);
+    send_bi(1, line);
+    advance(3);
+    send_ack(1, line);
+    advance(5);
+    record(1, tag, OP_READ_S, line, 1'b1);
+    respond(1, tag, 1'b1);
+    advance(10);
+    expect_failures("BI eight cycles ahead of its holder's grant record", 1);
+
+    fresh();
+    tag = accept(1, OP_READ_S, line);
+    advance(4);
+    record(1, tag, OP_READ_S, line, 1'b1);
+    respond(1, tag, 1'b1);
+    advance(5);
+    send_bi(1, line, 1'b1, 2);
+    advance(3);
+    send_ack(1, line, 1'b1, 2);
+    advance(20);
+    send_bi(1, line, 1'b1, 3);
+    advance(3);
+    send_ack(1, line, 1'b1, 3);
+    advance(10);
+    expect_failures("recall BI after the host's last recall ended", 1);
+
+    fresh();
+    tag = accept(1, OP_READ_S, line);
+    advance(4);
+    record(1, tag, OP_READ_S, line, 1'b1);
+    respond(1, tag, 1'b1);
+    advance(5);
+    send_bi(1, line, 1'b0, 5);
+    advance(3);
+    send_bi(1, line, 1'b0, 6);
+    advance(3);
+    send_ack(1, line, 1'b0, 5);
+    send_ack(1, line, 1'b0, 6);
+    advance(10);
+    expect_failures("second BI of a line pending for one host", 1);
+
+    fresh();
+    tag = accept(4, OP_READ_S, line);
+    advance(4);
+    record(4, tag, OP_READ_S, line);
+    advance(2);
+    respond(4, tag);
+    advance(10);
+    expect_failures("grant 0 with the filter set free", 1);
+
+    fresh();
+    other_tag = accept(5, OP_WRITE, neighbour);
+    tag = accept(4, OP_READ_S, line);
+    advance(4);
+    record(4, tag, OP_READ_S, line);
+    advance(2);
+    respond(4, tag);
+    record(5, other_tag, OP_WRITE, neighbour);
+    respond(5, other_tag);
+    advance(10);
+    expect_failures("grant 0 with another line of the filter set open", 0);
+
+    // Host 1 never takes a BI, so it is surely marked T - 2 cycles after the
+    // BI was first valid, and its READ_S recorded nine cycles later must
+    // have grant 0.
+    fresh();
+    tag = accept(1, OP_READ_S, line);
+    advance(4);
+    record(1, tag, OP_READ_S, line, 1'b1);
+    respond(1, tag, 1'b1);
+    advance(5);
+    repeat (BI_TIMEOUT_RESET) begin
+      send_bi(1, line, 1'b0, 5, 1'b0);
+      advance();
+    end
+    tag = accept(1, OP_READ_S, neighbour);
+    advance(10);
+    record(1, tag, OP_READ_S, neighbour, 1'b1);
+    respond(1, tag, 1'b1);
+    advance(10);
+    expect_failures("grant to a host marked by a timeout (model and response)", 2);
+
+    env.reset(16);
+    env.wait_ready();
+  endtask
+endclass
+
 function automatic lam_test create_bi_random_test(string name);
   case (name)
     "bi_random": begin bi_random_test t = new(); return t; end
     "bi_random_errors": begin bi_random_errors_test t = new(); return t; end
+    "bi_checker": begin bi_checker_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
