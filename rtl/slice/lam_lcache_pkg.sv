@@ -180,7 +180,8 @@ package lam_lcache_pkg;
     SLOT_FILL       = 4'd6,
     SLOT_EVICT      = 4'd7,
     SLOT_FLUSH_WB   = 4'd8,
-    SLOT_FLUSH      = 4'd9
+    SLOT_FLUSH      = 4'd9,
+    SLOT_DROP       = 4'd10   // EVICT: no cache entry, no memory, zero data
   } lam_slot_e;
 
   typedef struct packed {
@@ -200,6 +201,7 @@ package lam_lcache_pkg;
     logic [WR_SLOT_W-1:0]   wr_slot;
     lam_status_e            status;        // intake status of an error slot, or a FLUSH's
     lam_fflags_t            flags;         // FLUSH completion
+    logic                   grant;         // READ_S: the host may keep the line
     logic [LINE_ADDR_W-1:0] line;          // writeback slots
   } lam_slot_t;
 

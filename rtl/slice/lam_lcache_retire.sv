@@ -54,12 +54,13 @@ module lam_lcache_retire
     output logic        pipe_evt_miss,
     output logic        pipe_evt_writeback,
     output logic        pipe_evt_fold,
+    output logic        pipe_evt_grant_refused,
     output logic        pipe_fflags_valid,
     output lam_fflags_t pipe_fflags
 );
 
   function automatic logic has_response(lam_slot_e kind);
-    return kind inside {SLOT_ERROR, SLOT_OP, SLOT_FILL, SLOT_READ_RET, SLOT_FLUSH};
+    return kind inside {SLOT_ERROR, SLOT_OP, SLOT_FILL, SLOT_READ_RET, SLOT_FLUSH, SLOT_DROP};
   endfunction
 
   logic valid_d7;
@@ -90,7 +91,7 @@ module lam_lcache_retire
   logic is_posted_op;
   lam_fflags_t leaving_flags;
 
-  assign is_read = (info_d7.op == OP_READ);
+  assign is_read = (info_d7.op inside {OP_READ, OP_READ_S});
   assign is_fetch = is_fetching(info_d7.op);
   assign is_posted_op = is_posted(info_d7.op);
   assign leaving_flags = tag_pipe_flags | flags_d7;
@@ -128,7 +129,15 @@ module lam_lcache_retire
   lam_host_rsp_t rsp;
 
   always_comb begin
-    rsp = '{tag: info_d7.tag, status: ST_OK, poison: 1'b0, match: 1'b0, flags: '0, data: '0};
+    rsp = '{
+        tag: info_d7.tag,
+        status: ST_OK,
+        poison: 1'b0,
+        match: 1'b0,
+        grant: 1'b0,
+        flags: '0,
+        data: '0
+    };
     unique case (slot_d7.kind)
       SLOT_ERROR: rsp.status = slot_d7.status;
       SLOT_FLUSH: begin
@@ -138,6 +147,7 @@ module lam_lcache_retire
       SLOT_READ_RET: begin
         rsp.status = slot_d7.mem_err ? ST_MEM_ERR : ST_OK;
         rsp.poison = slot_d7.poison;
+        rsp.grant  = slot_d7.grant;
         rsp.data   = ret_d7;
       end
       SLOT_FILL: begin
@@ -150,6 +160,7 @@ module lam_lcache_retire
       SLOT_OP: begin
         rsp.poison = slot_d7.poison && !(info_d7.op == OP_WRITE);
         rsp.match  = match_d7;
+        rsp.grant  = slot_d7.grant;
         rsp.data   = (is_read || is_fetch) ? ret_d7 : '0;
         if (is_read) begin
           rsp.flags = tag_pipe_flags;
@@ -157,6 +168,7 @@ module lam_lcache_retire
           rsp.flags = leaving_flags;
         end
       end
+      SLOT_DROP: rsp.status = ST_OK;
       default: rsp.status = ST_OK;
     endcase
   end
@@ -210,6 +222,7 @@ module lam_lcache_retire
               status: wd_q.err ? ST_MEM_ERR : ST_OK,
               poison: 1'b0,
               match: 1'b0,
+              grant: 1'b0,
               flags: '0,
               data: '0
           }
@@ -278,6 +291,7 @@ module lam_lcache_retire
         status: rsp.status,
         miss: 1'b0,
         poison: rsp.poison,
+        grant: rsp.grant,
         flags: rsp.flags
     };
     request_record = 1'b0;
@@ -286,7 +300,7 @@ module lam_lcache_retire
         trace.kind = (info_d7.op == OP_FLUSH) ? TR_FLUSH : TR_OP;
         request_record = 1'b1;
       end
-      SLOT_OP: request_record = 1'b1;
+      SLOT_OP, SLOT_DROP: request_record = 1'b1;
       SLOT_FILL, SLOT_READ_RET: begin
         trace.miss = 1'b1;
         request_record = 1'b1;
@@ -308,6 +322,7 @@ module lam_lcache_retire
             status: ST_OK,
             miss: 1'b1,
             poison: 1'b1,
+            grant: 1'b0,
             flags: '0
         };
       end
@@ -323,6 +338,7 @@ module lam_lcache_retire
             status: ST_OK,
             miss: 1'b0,
             poison: slot_d7.poison,
+            grant: 1'b0,
             flags: flags_d7
         };
       end
@@ -338,6 +354,7 @@ module lam_lcache_retire
             status: ST_OK,
             miss: 1'b1,
             poison: slot_d7.poison,
+            grant: 1'b0,
             flags: leaving_flags
         };
       end
@@ -353,6 +370,7 @@ module lam_lcache_retire
             status: ST_OK,
             miss: 1'b1,
             poison: slot_d7.poison,
+            grant: 1'b0,
             flags: leaving_flags
         };
       end
@@ -368,6 +386,7 @@ module lam_lcache_retire
       pipe_evt_miss <= 1'b0;
       pipe_evt_writeback <= 1'b0;
       pipe_evt_fold <= 1'b0;
+      pipe_evt_grant_refused <= 1'b0;
       pipe_fflags_valid <= 1'b0;
     end else begin
       slice_csr_trace_valid <= valid_d7;
@@ -378,6 +397,8 @@ module lam_lcache_retire
           && (slot_d7.kind inside {SLOT_EVICT, SLOT_POISON_WB, SLOT_FLUSH_WB});
       pipe_evt_fold <= valid_d7 && ((slot_d7.kind == SLOT_FOLD)
           || ((slot_d7.kind inside {SLOT_EVICT, SLOT_FLUSH_WB}) && slot_d7.fold));
+      pipe_evt_grant_refused <= valid_d7 && (slot_d7.kind inside {SLOT_OP, SLOT_READ_RET})
+          && (info_d7.op == OP_READ_S) && !slot_d7.grant;
       pipe_fflags_valid <= valid_d7 && (slot_d7.kind == SLOT_EVICT) && (leaving_flags != '0);
     end
   end

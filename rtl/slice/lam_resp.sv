@@ -36,6 +36,7 @@ module lam_resp
     lam_status_e      status;
     logic             poison;
     logic             match;
+    logic             grant;
     lam_fflags_t      flags;
     logic             no_data;
   } header_t;
@@ -57,6 +58,7 @@ module lam_resp
           status: pipe_resp.rsp.status,
           poison: pipe_resp.rsp.poison,
           match: pipe_resp.rsp.match,
+          grant: pipe_resp.rsp.grant,
           flags: pipe_resp.rsp.flags,
           no_data: 1'b0
       };
@@ -67,6 +69,7 @@ module lam_resp
           status: wdone_resp.rsp.status,
           poison: wdone_resp.rsp.poison,
           match: wdone_resp.rsp.match,
+          grant: wdone_resp.rsp.grant,
           flags: wdone_resp.rsp.flags,
           no_data: 1'b1
       };
@@ -246,6 +249,7 @@ module lam_resp
               status: rsp_header_q.status,
               poison: rsp_header_q.poison,
               match: rsp_header_q.match,
+              grant: rsp_header_q.grant,
               flags: rsp_header_q.flags,
               data: rsp_header_q.no_data ? '0 : payload_read_data
           }

@@ -222,6 +222,7 @@ module lam_slice
   logic                                               pipe_evt_miss;
   logic                                               pipe_evt_writeback;
   logic                                               pipe_evt_fold;
+  logic                                               pipe_evt_grant_refused;
   logic                                               pipe_fflags_valid;
   lam_fflags_t                                        pipe_fflags;
   logic                                               pipe_evt_ecc_corr;
@@ -690,6 +691,7 @@ module lam_slice
       .pipe_evt_miss            (pipe_evt_miss),
       .pipe_evt_writeback       (pipe_evt_writeback),
       .pipe_evt_fold            (pipe_evt_fold),
+      .pipe_evt_grant_refused   (pipe_evt_grant_refused),
       .pipe_fflags_valid        (pipe_fflags_valid),
       .pipe_fflags              (pipe_fflags)
   );
@@ -806,6 +808,7 @@ module lam_slice
     evt.mem_write_err = mreq_evt_wr_err;
     evt.writeback_err = mreq_evt_writeback_err;
     evt.contained = mreq_evt_contained;
+    evt.grant_refused = pipe_evt_grant_refused;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
