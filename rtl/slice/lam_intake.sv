@@ -5,7 +5,8 @@ module lam_intake
 #(
     parameter bit LAM_COMBINE = 1'b1,
     parameter bit LAM_HALF = 1'b1,
-    parameter bit LAM_CAS128 = 1'b1
+    parameter bit LAM_CAS128 = 1'b1,
+    parameter bit LAM_BI = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,6 +37,32 @@ module lam_intake
     input  logic                             lock_intake_stall,
     input  logic                             lock_intake_owner,
     input  logic           [ LOCK_IDX_W-1:0] lock_intake_lock,
+
+    // snoop filter lookup, set at intake 1 and result at intake 2
+    output logic                   intake_sfilt_lookup_valid,
+    output logic [LINE_ADDR_W-1:0] intake_sfilt_lookup_line,
+    input  logic                   sfilt_intake_walk_hold,
+    input  logic                   lock_intake_covered,
+    input  logic [  NUM_HOSTS-1:0] csr_intake_unresp,
+
+    // reservation, asked at intake 2 and answered at intake 3
+    output logic                   intake_sfilt_reserve_valid,
+    output logic [ LOCK_IDX_W-1:0] intake_sfilt_reserve_lock,
+    input  logic                   sfilt_intake_reserve_done,
+    input  logic                   sfilt_intake_reserve_wait,
+    input  logic [SFILT_WAY_W-1:0] sfilt_intake_reserve_way,
+    output logic                   intake_lock_reserve_valid,
+    output logic [ LOCK_IDX_W-1:0] intake_lock_reserve_lock,
+    output logic                   intake_lock_reserve_done,
+    output logic                   intake_lock_reserve_wait,
+    output logic [SFILT_WAY_W-1:0] intake_lock_reserve_way,
+
+    // owner wait, intake 3
+    output logic                  intake_lock_owner_valid,
+    output logic [LOCK_IDX_W-1:0] intake_lock_owner_lock,
+    output lam_link_t             intake_lock_owner_link,
+    output logic                  intake_lock_owner_blocked,
+    input  logic                  lock_intake_owner_wait,
 
     // tag lookup, intake 3
     output logic                          intake_tag_valid,
@@ -102,6 +129,7 @@ module lam_intake
     word = etype inside {ET_S32, ET_U32, ET_F32, ET_S64, ET_U64, ET_F64};
     unique case (op)
       OP_READ, OP_WRITE: return 1'b1;
+      OP_READ_S, OP_EVICT: return LAM_BI;
       OP_FETCH_ADD: return etype inside {ET_S32, ET_U32, ET_S64, ET_U64};
       OP_FETCH_FADD: return etype inside {ET_F32, ET_F64};
       OP_SWAP, OP_FETCH_MIN, OP_FETCH_MAX: return word;
@@ -134,6 +162,10 @@ module lam_intake
     lam_kind_t kind;
     if (op == OP_READ) begin
       kind.cls = CL_READ;
+    end else if (op == OP_READ_S) begin
+      kind.cls = CL_READ_S;
+    end else if (op == OP_EVICT) begin
+      kind.cls = CL_EVICT;
     end else if (op == OP_WRITE) begin
       kind.cls = CL_WRITE;
     end else if (is_posted(op)) begin
@@ -172,7 +204,10 @@ module lam_intake
   logic request_err;
 
   assign req = sarb_slice_req.req;
-  assign slice_sarb_ready = ready_q && rbuf_intake_avail && !xtbl_slice_busy;
+  // While the extent walk waits for the filter's read port, no request is
+  // taken in, and the walk reads in the cycles that the intake stages leave.
+  assign slice_sarb_ready = ready_q && rbuf_intake_avail && !xtbl_slice_busy
+      && !sfilt_intake_walk_hold;
   assign accept = sarb_slice_valid && slice_sarb_ready;
 
   assign size_log2 = etype_log2_bytes(req.etype);
@@ -183,7 +218,7 @@ module lam_intake
   assign offset_low = req.addr[LINE_OFFSET_W-1:0] & ((LINE_OFFSET_W'(1) << size_log2) - 1'b1);
   assign misaligned = fetching && (offset_low != '0);
   assign request_err = !legal || misaligned || (posted && !whole_mask)
-      || (req.poison && !(req.op inside {OP_READ, OP_WRITE, OP_FLUSH}));
+      || (req.poison && !(req.op inside {OP_READ, OP_READ_S, OP_EVICT, OP_WRITE, OP_FLUSH}));
 
   always_comb begin
     incoming.host = sarb_slice_req.host;
@@ -267,6 +302,29 @@ module lam_intake
   assign i2_advance = i2_valid_q && !lock_intake_stall;
   assign i2_take = !i2_valid_q || i2_advance;
 
+  // FILTER LOOKUP
+  // The filter row is read for the request that is in intake 2 in the next
+  // cycle. A request held in intake 2 reads its row again every cycle, so
+  // that the result it allocates with is never older than one cycle.
+  if (LAM_BI) begin : gen_lookup
+    assign intake_sfilt_lookup_valid = i2_take ? (skid_valid_q || accept) : i2_valid_q;
+    assign intake_sfilt_lookup_line = !i2_take ? i2_q.line
+        : (skid_valid_q ? skid_q.line : incoming.line);
+  end else begin : gen_no_lookup
+    assign intake_sfilt_lookup_valid = 1'b0;
+    assign intake_sfilt_lookup_line = '0;
+  end
+
+  // RESERVATION
+  // A READ_S whose host is not marked asks the filter for a way when its
+  // entry has neither a way nor a reservation.
+  logic reserve_ask;
+
+  assign reserve_ask = LAM_BI && i2_advance && (i2_status == ST_OK) && !i2_q.flush
+      && (i2_q.kind.cls == CL_READ_S) && !csr_intake_unresp[i2_q.host] && !lock_intake_covered;
+  assign intake_sfilt_reserve_valid = reserve_ask;
+  assign intake_sfilt_reserve_lock = lock_intake_lock;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       i2_valid_q   <= 1'b0;
@@ -325,17 +383,21 @@ module lam_intake
   // INTAKE 3
   logic i3_valid_q;
   intake_owner_t i3_q;
+  logic i3_reserve_q;
   logic i3_owner;
   logic hit;
   logic blocked;
   lam_owner_t owner;
   logic ready_route;
+  logic owner_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       i3_valid_q <= 1'b0;
+      i3_reserve_q <= 1'b0;
     end else begin
       i3_valid_q <= i2_advance && ((i2_status != ST_OK) || lock_intake_owner);
+      i3_reserve_q <= reserve_ask;
     end
   end
 
@@ -366,11 +428,25 @@ module lam_intake
           cached: hit,
           entry: hit ? tag_intake_entry : '0
       };
-  assign ready_route = hit || ((i3_q.kind.cls == CL_WRITE) && !blocked);
+  assign ready_route = to_ready(hit, blocked, i3_q.kind.cls);
 
-  assign intake_issue_ready_valid = i3_owner && ready_route;
+  // An owner that must wait stays in its lock entry, which routes it when
+  // the wait ends. i3_q.lock is also the entry of an appended READ_S.
+  assign intake_lock_owner_valid = i3_owner;
+  assign intake_lock_owner_lock = i3_q.lock;
+  assign intake_lock_owner_link = '{rbuf: i3_q.rbuf, kind: i3_q.kind};
+  assign intake_lock_owner_blocked = blocked;
+  assign owner_wait = lock_intake_owner_wait;
+
+  assign intake_lock_reserve_valid = i3_reserve_q;
+  assign intake_lock_reserve_lock = i3_q.lock;
+  assign intake_lock_reserve_done = i3_reserve_q && sfilt_intake_reserve_done;
+  assign intake_lock_reserve_wait = i3_reserve_q && sfilt_intake_reserve_wait;
+  assign intake_lock_reserve_way = sfilt_intake_reserve_way;
+
+  assign intake_issue_ready_valid = i3_owner && ready_route && !owner_wait;
   assign intake_issue_ready = '{poison_wb: 1'b0, owner: owner};
-  assign intake_miss_valid = i3_owner && !ready_route;
+  assign intake_miss_valid = i3_owner && !ready_route && !owner_wait;
   assign intake_miss_owner = owner;
 
   assign intake_tag_pin_valid = i3_owner && hit;
@@ -397,6 +473,6 @@ module lam_intake
   assign intake_evt_decode_err = i2_advance && (i2_status == ST_DECODE_ERR);
   assign intake_evt_access_err = i2_advance && (i2_status == ST_ACCESS_ERR);
   assign intake_evt_request_err = i2_advance && (i2_status == ST_REQUEST_ERR);
-  assign intake_evt_lock_full = i2_valid_q && lock_intake_stall;
+  assign intake_evt_lock_full = i2_valid_q && lock_intake_stall && !sfilt_intake_walk_hold;
 
 endmodule

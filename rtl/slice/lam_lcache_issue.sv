@@ -13,6 +13,7 @@ module lam_lcache_issue
     input lam_owner_t lock_issue_route,
     input logic       lock_release_route_valid,
     input lam_owner_t lock_release_route,
+    input logic       lock_release_route_blocked,
     input logic       miss_issue_ready_valid,
     input lam_ready_t miss_issue_ready,
 
@@ -63,6 +64,15 @@ module lam_lcache_issue
     output logic                   issue_lock_final_fill,
     output logic [CACHE_IDX_W-1:0] issue_lock_final_entry,
 
+    // holder masks of READ_S and EVICT
+    output logic [LOCK_IDX_W-1:0] issue_lock_grant_lock,
+    output logic [    HOST_W-1:0] issue_lock_grant_host,
+    input  logic                  lock_issue_grantable,
+    output logic                  issue_lock_holder_valid,
+    output logic                  issue_lock_holder_add,
+    output logic [LOCK_IDX_W-1:0] issue_lock_holder_lock,
+    output logic [    HOST_W-1:0] issue_lock_holder_host,
+
     // request buffer
     output logic [RBUF_IDX_W-1:0] issue_rbuf_host_idx,
     input  logic [    HOST_W-1:0] rbuf_issue_host,
@@ -109,6 +119,7 @@ module lam_lcache_issue
       .lock_issue_route            (lock_issue_route),
       .lock_release_route_valid    (lock_release_route_valid),
       .lock_release_route          (lock_release_route),
+      .lock_release_route_blocked  (lock_release_route_blocked),
       .miss_issue_ready_valid      (miss_issue_ready_valid),
       .miss_issue_ready            (miss_issue_ready),
       .intake_issue_err_valid      (intake_issue_err_valid),
@@ -171,8 +182,11 @@ module lam_lcache_issue
       && miss_issue_fill_space;
 
   // An accumulating line is folded before any access other than a posted
-  // add of its own format.
-  assign head_fold = head.cached && (tag_issue_info.state == CS_ACCUM)
+  // add of its own format. An EVICT does not look at its line.
+  logic head_evict;
+
+  assign head_evict = (head.kind.cls == CL_EVICT);
+  assign head_fold = head.cached && !head_evict && (tag_issue_info.state == CS_ACCUM)
       && (head.kind.acc != tag_issue_info.fmt);
 
   // A walk writeback folds an accumulating line, and writes the line back to
@@ -194,6 +208,8 @@ module lam_lcache_issue
   always_comb begin
     if (ready_head.poison_wb) begin
       head_ok = mreq_lcache_wr_can_req && !rewrite_hold;
+    end else if (head_evict) begin
+      head_ok = 1'b1;
     end else if (!head.cached) begin
       head_ok = mreq_lcache_wr_can_req;
     end else begin
@@ -245,6 +261,20 @@ module lam_lcache_issue
   logic [NUM_HOSTS-1:0] posting_host;
 
   assign posting_host = NUM_HOSTS'(1) << rbuf_issue_host;
+
+  // READ_S GRANT
+  // The entry's hit flag and the host's mark are read for the read return,
+  // or else for the ready head, in parallel with the slot choice. A READ_S
+  // miss is granted at its return slot whatever the return's status.
+  logic grantable;
+  logic ret_granted;
+  logic head_granted;
+
+  assign issue_lock_grant_lock = ret_valid ? ret_ctx.lock : head.lock;
+  assign issue_lock_grant_host = rbuf_issue_host;
+  assign grantable = lock_issue_grantable;
+  assign ret_granted = grantable && (ret_ctx.req_kind.cls == CL_READ_S);
+  assign head_granted = grantable && (head.kind.cls == CL_READ_S);
   assign ret_poisoned = ret.err || ret.poison;
   assign op_no_update = tag_issue_info.poison
       && ((head.kind.cls == CL_FETCH) || (head.kind.cls == CL_POSTED));
@@ -288,6 +318,10 @@ module lam_lcache_issue
     issue_lock_final_entry = ret_ctx.entry;
     issue_rbuf_hold_valid = 1'b0;
     issue_rbuf_hold_idx = ret_ctx.rbuf;
+    issue_lock_holder_valid = 1'b0;
+    issue_lock_holder_add = 1'b1;
+    issue_lock_holder_lock = issue_lock_grant_lock;
+    issue_lock_holder_host = rbuf_issue_host;
     issue_miss_fill_valid = 1'b0;
     issue_miss_fill = '{
         line: evict.fill_line,
@@ -323,6 +357,8 @@ module lam_lcache_issue
         // A READ answered with an error keeps its lock and its request
         // buffer entry for the poison rewrite.
         slot.kind = SLOT_READ_RET;
+        slot.grant = ret_granted;
+        issue_lock_holder_valid = ret_granted;
         if (ret.err) begin
           issue_rbuf_hold_valid = 1'b1;
         end else begin
@@ -396,6 +432,12 @@ module lam_lcache_issue
         slot.poison = 1'b1;
         lcache_mreq_wr_alloc_valid = 1'b1;
         lcache_mreq_wr_alloc.locked = 1'b1;
+      end else if (head_evict) begin
+        // The host leaves the holders. No cache entry or memory is read.
+        slot.kind = SLOT_DROP;
+        issue_lock_final_valid = 1'b1;
+        issue_lock_holder_valid = 1'b1;
+        issue_lock_holder_add = 1'b0;
       end else if (!head.cached) begin
         slot.kind = SLOT_WRITE_MISS;
         slot.poison = head.kind.poison;
@@ -429,9 +471,11 @@ module lam_lcache_issue
         slot.acc = (tag_issue_info.state == CS_ACCUM);
         slot.poison = tag_issue_info.poison;
         slot.no_update = op_no_update;
-        issue_tag_update_valid = (head.kind.cls != CL_READ) && !op_no_update;
+        slot.grant = head_granted;
+        issue_tag_update_valid = changes_class(head.kind.cls) && !op_no_update;
         issue_tag_hosts_valid = (head.kind.cls == CL_POSTED);
         issue_lock_final_valid = 1'b1;
+        issue_lock_holder_valid = head_granted;
       end
     end else if (sel_flush) begin
       slot_valid = 1'b1;

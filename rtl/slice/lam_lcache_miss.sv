@@ -15,6 +15,7 @@ module lam_lcache_miss
     input lam_owner_t lock_issue_route,
     input logic       lock_release_route_valid,
     input lam_owner_t lock_release_route,
+    input logic       lock_release_route_blocked,
 
     // line of the lock
     output logic [ LOCK_IDX_W-1:0] miss_lock_line_lock,
@@ -97,8 +98,10 @@ module lam_lcache_miss
   logic issue_route_ready;
   logic release_route_ready;
 
-  assign issue_route_ready = to_ready(lock_issue_route.cached, lock_issue_route.kind.cls);
-  assign release_route_ready = to_ready(lock_release_route.cached, lock_release_route.kind.cls);
+  assign issue_route_ready = to_ready(lock_issue_route.cached, 1'b0, lock_issue_route.kind.cls);
+  assign release_route_ready = to_ready(
+      lock_release_route.cached, lock_release_route_blocked, lock_release_route.kind.cls
+  );
 
   assign queue_push[0] = intake_miss_valid;
   assign queue_push_data[0] = miss_of(
@@ -218,7 +221,7 @@ module lam_lcache_miss
     want_ready = 1'b0;
     no_way = 1'b0;
     if (m2_valid_q && !tag_miss_found) begin
-      if (m2_q.kind.cls == CL_READ) begin
+      if (m2_q.kind.cls inside {CL_READ, CL_READ_S}) begin
         want_read = 1'b1;
       end else if (m2_q.kind.cls == CL_WRITE) begin
         want_ready = 1'b1;

@@ -380,6 +380,9 @@ module lam_lcache_pipe
           ctl.op = OP_READ;
           ctl.combine = 1'b0;
         end
+        if (slot_q[D2].req_kind.cls == CL_READ_S) begin
+          ctl.op = OP_READ;
+        end
       end
       SLOT_READ_RET: ctl.op = OP_READ;
       SLOT_WRITE_MISS: ctl.op = OP_WRITE;
@@ -412,7 +415,8 @@ module lam_lcache_pipe
     if (!rst_n) begin
       pipe_alu_valid_d3 <= 1'b0;
     end else begin
-      pipe_alu_valid_d3 <= valid_q[2] && !(slot_q[D2].kind inside {SLOT_ERROR, SLOT_FLUSH});
+      pipe_alu_valid_d3 <= valid_q[2]
+          && !(slot_q[D2].kind inside {SLOT_ERROR, SLOT_FLUSH, SLOT_DROP});
     end
   end
 

@@ -14,11 +14,13 @@ package lam_lcache_pkg;
 
   // REQUEST KIND
   // Decoded once at intake and carried with every reference to the request.
-  typedef enum logic [1:0] {
-    CL_READ   = 2'd0,
-    CL_WRITE  = 2'd1,
-    CL_FETCH  = 2'd2,
-    CL_POSTED = 2'd3
+  typedef enum logic [2:0] {
+    CL_READ   = 3'd0,
+    CL_WRITE  = 3'd1,
+    CL_FETCH  = 3'd2,
+    CL_POSTED = 3'd3,
+    CL_READ_S = 3'd4,  // READ that may leave the host a copy
+    CL_EVICT  = 3'd5   // host drops its copy, no data
   } lam_class_e;
 
   typedef enum logic [1:0] {
@@ -247,10 +249,16 @@ package lam_lcache_pkg;
   } lam_payload_t;
 
   // HELPERS
-  // Owners of cached lines and WRITE misses issue from the ready FIFO. Every
-  // other owner goes to memory first.
-  function automatic logic to_ready(logic cached, lam_class_e cls);
-    return cached || (cls == CL_WRITE);
+  // Owners of cached lines, WRITE misses and EVICTs issue from the ready
+  // FIFO. Every other owner goes to memory first, and so does a WRITE whose
+  // line was still leaving the cache when it was taken in.
+  function automatic logic to_ready(logic cached, logic blocked, lam_class_e cls);
+    return cached || ((cls == CL_WRITE) && !blocked) || (cls == CL_EVICT);
+  endfunction
+
+  // Classes after which no host may keep an old copy of the line
+  function automatic logic changes_class(lam_class_e cls);
+    return cls inside {CL_WRITE, CL_FETCH, CL_POSTED};
   endfunction
 
   function automatic lam_etype_e acc_etype(lam_acc_fmt_e fmt);

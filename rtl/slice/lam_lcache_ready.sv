@@ -13,6 +13,7 @@ module lam_lcache_ready
     input lam_owner_t lock_issue_route,
     input logic       lock_release_route_valid,
     input lam_owner_t lock_release_route,
+    input logic       lock_release_route_blocked,
     input logic       miss_issue_ready_valid,
     input lam_ready_t miss_issue_ready,
 
@@ -70,7 +71,8 @@ module lam_lcache_ready
   // back from this unit. The two never happen in one cycle. Port 4 takes an
   // owner leaving the spacing wait line without issuing. Request writes
   // (WRITE misses and poison rewrites) arriving on ports 0 to 3 go to the
-  // write queue instead.
+  // write queue instead. An EVICT whose line is not cached is no request
+  // write and stays in the FIFO.
   logic [4:0] ready_push;
   lam_ready_t [4:0] ready_push_data;
   logic [4:0] fifo_push;
@@ -94,8 +96,10 @@ module lam_lcache_ready
   logic [1:0] passed_q;
   logic [1:0] passed_next;
 
-  assign issue_route_ready = to_ready(lock_issue_route.cached, lock_issue_route.kind.cls);
-  assign release_route_ready = to_ready(lock_release_route.cached, lock_release_route.kind.cls);
+  assign issue_route_ready = to_ready(lock_issue_route.cached, 1'b0, lock_issue_route.kind.cls);
+  assign release_route_ready = to_ready(
+      lock_release_route.cached, lock_release_route_blocked, lock_release_route.kind.cls
+  );
 
   assign ready_push[0] = intake_issue_ready_valid;
   assign ready_push_data[0] = intake_issue_ready;
@@ -114,7 +118,8 @@ module lam_lcache_ready
 
   for (genvar port = 0; port < 5; port++) begin : gen_route
     logic request_write;
-    assign request_write = ready_push_data[port].poison_wb || !ready_push_data[port].owner.cached;
+    assign request_write = ready_push_data[port].poison_wb
+        || (!ready_push_data[port].owner.cached && (ready_push_data[port].owner.kind.cls != CL_EVICT));
     if (port < WRITE_PORTS) begin : gen_write
       assign fifo_push[port] = ready_push[port] && !request_write;
       assign write_push[port] = ready_push[port] && request_write;

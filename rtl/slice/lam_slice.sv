@@ -7,7 +7,9 @@ module lam_slice
     parameter bit LAM_HALF = 1'b1,
     parameter bit LAM_ECC = 1'b1,
     parameter bit LAM_CAS128 = 1'b1,
+    parameter bit LAM_BI = 1'b1,
     parameter int unsigned LAM_CACHE_LINES = 256,
+    parameter int unsigned LAM_SFILT_SETS = SFILT_SETS,
     parameter int unsigned SLICE_ID = 0
 ) (
     input logic clk,
@@ -35,6 +37,19 @@ module lam_slice
     output logic                           slice_hport_free_valid,
     output logic           [   HOST_W-1:0] slice_hport_free_host,
 
+    // back-invalidation, per host
+    output logic       [NUM_HOSTS-1:0] slice_hport_bi_valid,
+    output lam_bi_t    [NUM_HOSTS-1:0] slice_hport_bi,
+    input  logic       [NUM_HOSTS-1:0] hport_slice_bi_ready,
+    input  logic       [NUM_HOSTS-1:0] hport_slice_bi_ack_valid,
+    input  lam_bi_id_t [NUM_HOSTS-1:0] hport_slice_bi_ack,
+
+    // extent walk of the snoop filter
+    input  logic                 xtbl_slice_walk_valid,
+    input  logic [ EXTENT_W-1:0] xtbl_slice_walk_extent,
+    input  logic [NUM_HOSTS-1:0] xtbl_slice_walk_hosts,
+    output logic                 slice_xtbl_walk_done,
+
     // AXI4 manager
     output logic        axi_awvalid,
     input  logic        axi_awready,
@@ -53,14 +68,17 @@ module lam_slice
     input  lam_axi_r_t  axi_r,
 
     // registers and trace
-    output logic                 slice_csr_trace_valid,
-    output lam_trace_t           slice_csr_trace,
-    output lam_slice_evt_t       slice_csr_evt,
-    output logic           [3:0] slice_csr_err_valid,
-    output lam_err_rec_t   [3:0] slice_csr_err,
-    output logic                 slice_csr_fflags_valid,
-    output lam_fflags_t          slice_csr_fflags,
-    output logic                 slice_csr_contained
+    output logic                                slice_csr_trace_valid,
+    output lam_trace_t                          slice_csr_trace,
+    output lam_slice_evt_t                      slice_csr_evt,
+    output logic           [NUM_ERR_PORTS-1:0] slice_csr_err_valid,
+    output lam_err_rec_t   [NUM_ERR_PORTS-1:0] slice_csr_err,
+    output logic                                slice_csr_fflags_valid,
+    output lam_fflags_t                         slice_csr_fflags,
+    output logic                                slice_csr_contained,
+    input  logic           [ BI_TIMEOUT_W-1:0] csr_slice_bi_timeout,
+    input  logic           [    NUM_HOSTS-1:0] csr_slice_unresp,
+    output logic           [    NUM_HOSTS-1:0] slice_csr_bi_timeout
 );
 
   // REQUEST BUFFER
@@ -144,6 +162,65 @@ module lam_slice
   lam_owner_t                                         lock_release_route;
   logic                                               lock_tag_unpin_valid;
   logic            [CACHE_IDX_W-1:0]                  lock_tag_unpin_entry;
+  logic                                               lock_release_route_blocked;
+  logic            [ LOCK_IDX_W-1:0]                  issue_lock_grant_lock;
+  logic            [     HOST_W-1:0]                  issue_lock_grant_host;
+  logic                                               lock_issue_grantable;
+  logic                                               issue_lock_holder_valid;
+  logic                                               issue_lock_holder_add;
+  logic            [ LOCK_IDX_W-1:0]                  issue_lock_holder_lock;
+  logic            [     HOST_W-1:0]                  issue_lock_holder_host;
+
+  // SNOOP FILTER AND BI TRACKER
+  logic                                               intake_sfilt_lookup_valid;
+  logic            [LINE_ADDR_W-1:0]                  intake_sfilt_lookup_line;
+  logic                                               sfilt_intake_hit;
+  logic            [SFILT_WAY_W-1:0]                  sfilt_intake_way;
+  logic            [  NUM_HOSTS-1:0]                  sfilt_intake_holders;
+  logic                                               sfilt_intake_recalling;
+  logic            [RECALL_IDX_W-1:0]                 sfilt_intake_recall_slot;
+  logic                                               lock_sfilt_pin_valid;
+  logic            [SFILT_WAY_W-1:0]                  lock_sfilt_pin_way;
+  logic                                               lock_intake_covered;
+  logic                                               intake_sfilt_reserve_valid;
+  logic            [ LOCK_IDX_W-1:0]                  intake_sfilt_reserve_lock;
+  logic                                               sfilt_intake_reserve_done;
+  logic                                               sfilt_intake_reserve_wait;
+  logic            [SFILT_WAY_W-1:0]                  sfilt_intake_reserve_way;
+  logic            [RECALL_IDX_W-1:0]                 sfilt_intake_reserve_slot;
+  logic                                               intake_lock_reserve_valid;
+  logic            [ LOCK_IDX_W-1:0]                  intake_lock_reserve_lock;
+  logic                                               intake_lock_reserve_done;
+  logic                                               intake_lock_reserve_wait;
+  logic            [SFILT_WAY_W-1:0]                  intake_lock_reserve_way;
+  logic                                               intake_lock_owner_valid;
+  logic            [ LOCK_IDX_W-1:0]                  intake_lock_owner_lock;
+  lam_link_t                                          intake_lock_owner_link;
+  logic                                               intake_lock_owner_blocked;
+  logic                                               lock_intake_owner_wait;
+  logic                                               sfilt_intake_walk_hold;
+  logic                                               lock_sfilt_release_valid;
+  logic            [LINE_ADDR_W-1:0]                  lock_sfilt_release_line;
+  logic            [SFILT_WAY_W-1:0]                  lock_sfilt_release_way;
+  logic            [  NUM_HOSTS-1:0]                  lock_sfilt_release_holders;
+  logic                                               sfilt_lock_recall_done_valid;
+  logic            [RECALL_IDX_W-1:0]                 sfilt_lock_recall_done_slot;
+  logic                                               sfilt_lock_reserve_done_valid;
+  logic            [ LOCK_IDX_W-1:0]                  sfilt_lock_reserve_done_lock;
+  logic            [SFILT_WAY_W-1:0]                  sfilt_lock_reserve_done_way;
+  logic                                               lock_bi_req_valid;
+  logic            [ LOCK_IDX_W-1:0]                  lock_bi_req_lock;
+  logic            [LINE_ADDR_W-1:0]                  lock_bi_req_line;
+  logic            [  NUM_HOSTS-1:0]                  lock_bi_req_hosts;
+  logic                                               bi_lock_req_ready;
+  logic                                               bi_lock_done_valid;
+  logic            [ LOCK_IDX_W-1:0]                  bi_lock_done_lock;
+  logic                                               bi_csr_err_valid;
+  lam_err_rec_t                                       bi_csr_err;
+  logic                                               bi_evt_sent;
+  logic                                               bi_evt_timeout;
+  logic                                               bi_evt_stray;
+  logic                                               sfilt_evt_recall;
 
   // TAGS
   logic            [LINE_ADDR_W-1:0]                  miss_tag_line;
@@ -278,7 +355,8 @@ module lam_slice
   lam_intake #(
       .LAM_COMBINE(LAM_COMBINE),
       .LAM_HALF   (LAM_HALF),
-      .LAM_CAS128 (LAM_CAS128)
+      .LAM_CAS128 (LAM_CAS128),
+      .LAM_BI     (LAM_BI)
   ) u_intake (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -301,6 +379,26 @@ module lam_slice
       .lock_intake_stall       (lock_intake_stall),
       .lock_intake_owner       (lock_intake_owner),
       .lock_intake_lock        (lock_intake_lock),
+      .intake_sfilt_lookup_valid (intake_sfilt_lookup_valid),
+      .intake_sfilt_lookup_line  (intake_sfilt_lookup_line),
+      .sfilt_intake_walk_hold    (sfilt_intake_walk_hold),
+      .lock_intake_covered       (lock_intake_covered),
+      .csr_intake_unresp         (csr_slice_unresp),
+      .intake_sfilt_reserve_valid(intake_sfilt_reserve_valid),
+      .intake_sfilt_reserve_lock (intake_sfilt_reserve_lock),
+      .sfilt_intake_reserve_done (sfilt_intake_reserve_done),
+      .sfilt_intake_reserve_wait (sfilt_intake_reserve_wait),
+      .sfilt_intake_reserve_way  (sfilt_intake_reserve_way),
+      .intake_lock_reserve_valid (intake_lock_reserve_valid),
+      .intake_lock_reserve_lock  (intake_lock_reserve_lock),
+      .intake_lock_reserve_done  (intake_lock_reserve_done),
+      .intake_lock_reserve_wait  (intake_lock_reserve_wait),
+      .intake_lock_reserve_way   (intake_lock_reserve_way),
+      .intake_lock_owner_valid   (intake_lock_owner_valid),
+      .intake_lock_owner_lock    (intake_lock_owner_lock),
+      .intake_lock_owner_link    (intake_lock_owner_link),
+      .intake_lock_owner_blocked (intake_lock_owner_blocked),
+      .lock_intake_owner_wait    (lock_intake_owner_wait),
       .intake_tag_valid        (intake_tag_valid),
       .intake_tag_line         (intake_tag_line),
       .tag_intake_hit          (tag_intake_hit),
@@ -367,7 +465,9 @@ module lam_slice
   );
 
   // LOCK TABLE
-  lam_lock u_lock (
+  lam_lock #(
+      .LAM_BI(LAM_BI)
+  ) u_lock (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .intake_lock_valid       (intake_lock_valid),
@@ -396,6 +496,49 @@ module lam_slice
       .pipe_lock_final_lock    (pipe_lock_final_lock),
       .lock_release_route_valid(lock_release_route_valid),
       .lock_release_route      (lock_release_route),
+      .lock_release_route_blocked(lock_release_route_blocked),
+      .csr_lock_unresp         (csr_slice_unresp),
+      .sfilt_lock_hit          (sfilt_intake_hit),
+      .sfilt_lock_way          (sfilt_intake_way),
+      .sfilt_lock_holders      (sfilt_intake_holders),
+      .sfilt_lock_recalling    (sfilt_intake_recalling),
+      .sfilt_lock_recall_slot  (sfilt_intake_recall_slot),
+      .lock_sfilt_pin_valid    (lock_sfilt_pin_valid),
+      .lock_sfilt_pin_way      (lock_sfilt_pin_way),
+      .lock_intake_covered     (lock_intake_covered),
+      .intake_lock_owner_valid (intake_lock_owner_valid),
+      .intake_lock_owner_lock  (intake_lock_owner_lock),
+      .intake_lock_owner_link  (intake_lock_owner_link),
+      .intake_lock_owner_blocked(intake_lock_owner_blocked),
+      .lock_intake_owner_wait  (lock_intake_owner_wait),
+      .intake_lock_reserve_valid(intake_lock_reserve_valid),
+      .intake_lock_reserve_lock(intake_lock_reserve_lock),
+      .intake_lock_reserve_done(intake_lock_reserve_done),
+      .intake_lock_reserve_wait(intake_lock_reserve_wait),
+      .intake_lock_reserve_way (intake_lock_reserve_way),
+      .sfilt_lock_reserve_done_valid(sfilt_lock_reserve_done_valid),
+      .sfilt_lock_reserve_done_lock(sfilt_lock_reserve_done_lock),
+      .sfilt_lock_reserve_done_way(sfilt_lock_reserve_done_way),
+      .sfilt_lock_recall_done_valid(sfilt_lock_recall_done_valid),
+      .sfilt_lock_recall_done_slot(sfilt_lock_recall_done_slot),
+      .lock_sfilt_release_valid(lock_sfilt_release_valid),
+      .lock_sfilt_release_line (lock_sfilt_release_line),
+      .lock_sfilt_release_way  (lock_sfilt_release_way),
+      .lock_sfilt_release_holders(lock_sfilt_release_holders),
+      .lock_bi_req_valid       (lock_bi_req_valid),
+      .lock_bi_req_lock        (lock_bi_req_lock),
+      .lock_bi_req_line        (lock_bi_req_line),
+      .lock_bi_req_hosts       (lock_bi_req_hosts),
+      .bi_lock_req_ready       (bi_lock_req_ready),
+      .bi_lock_done_valid      (bi_lock_done_valid),
+      .bi_lock_done_lock       (bi_lock_done_lock),
+      .issue_lock_grant_lock   (issue_lock_grant_lock),
+      .issue_lock_grant_host   (issue_lock_grant_host),
+      .lock_issue_grantable    (lock_issue_grantable),
+      .issue_lock_holder_valid (issue_lock_holder_valid),
+      .issue_lock_holder_add   (issue_lock_holder_add),
+      .issue_lock_holder_lock  (issue_lock_holder_lock),
+      .issue_lock_holder_host  (issue_lock_holder_host),
       .lock_tag_unpin_valid    (lock_tag_unpin_valid),
       .lock_tag_unpin_entry    (lock_tag_unpin_entry),
       .lock_rbuf_link_valid    (lock_rbuf_link_valid),
@@ -470,6 +613,7 @@ module lam_slice
       .lock_issue_route        (lock_issue_route),
       .lock_release_route_valid(lock_release_route_valid),
       .lock_release_route      (lock_release_route),
+      .lock_release_route_blocked(lock_release_route_blocked),
       .miss_lock_line_lock     (miss_lock_line_lock),
       .lock_miss_line          (lock_miss_line),
       .miss_rbuf_host_idx      (miss_rbuf_host_idx),
@@ -514,6 +658,7 @@ module lam_slice
       .lock_issue_route          (lock_issue_route),
       .lock_release_route_valid  (lock_release_route_valid),
       .lock_release_route        (lock_release_route),
+      .lock_release_route_blocked(lock_release_route_blocked),
       .miss_issue_ready_valid    (miss_issue_ready_valid),
       .miss_issue_ready          (miss_issue_ready),
       .intake_issue_err_valid    (intake_issue_err_valid),
@@ -549,6 +694,13 @@ module lam_slice
       .issue_lock_final_lock     (issue_lock_final_lock),
       .issue_lock_final_fill     (issue_lock_final_fill),
       .issue_lock_final_entry    (issue_lock_final_entry),
+      .issue_lock_grant_lock     (issue_lock_grant_lock),
+      .issue_lock_grant_host     (issue_lock_grant_host),
+      .lock_issue_grantable      (lock_issue_grantable),
+      .issue_lock_holder_valid   (issue_lock_holder_valid),
+      .issue_lock_holder_add     (issue_lock_holder_add),
+      .issue_lock_holder_lock    (issue_lock_holder_lock),
+      .issue_lock_holder_host    (issue_lock_holder_host),
       .issue_rbuf_host_idx       (issue_rbuf_host_idx),
       .rbuf_issue_host           (rbuf_issue_host),
       .issue_rbuf_hold_valid     (issue_rbuf_hold_valid),
@@ -785,6 +937,144 @@ module lam_slice
       .hport_slice_rsp_credit(hport_slice_rsp_credit)
   );
 
+  // SNOOP FILTER AND BI TRACKER
+  if (LAM_BI) begin : gen_bi
+    // recall slots of the filter, seen by the tracker only
+    logic                    sfilt_bi_recall_valid;
+    logic [RECALL_IDX_W-1:0] sfilt_bi_recall_slot;
+    logic [ LINE_ADDR_W-1:0] sfilt_bi_recall_line;
+    logic [   NUM_HOSTS-1:0] sfilt_bi_recall_hosts;
+    logic                    bi_sfilt_recall_ready;
+    logic                    bi_sfilt_recall_done_valid;
+    logic [RECALL_IDX_W-1:0] bi_sfilt_recall_done_slot;
+
+    // The end of a reservation is reported by lock entry, so its recall
+    // slot is not needed here.
+    logic [RECALL_IDX_W-1:0] unused_reserve_slot;
+
+    assign unused_reserve_slot = sfilt_intake_reserve_slot;
+
+    lam_sfilt #(
+        .SETS    (LAM_SFILT_SETS),
+        .SLICE_ID(SLICE_ID)
+    ) u_sfilt (
+        .clk                          (clk),
+        .rst_n                        (rst_n),
+        .intake_sfilt_lookup_valid    (intake_sfilt_lookup_valid),
+        .intake_sfilt_lookup_line     (intake_sfilt_lookup_line),
+        .sfilt_intake_hit             (sfilt_intake_hit),
+        .sfilt_intake_way             (sfilt_intake_way),
+        .sfilt_intake_holders         (sfilt_intake_holders),
+        .sfilt_intake_recalling       (sfilt_intake_recalling),
+        .sfilt_intake_recall_slot     (sfilt_intake_recall_slot),
+        .intake_sfilt_pin_valid       (lock_sfilt_pin_valid),
+        .intake_sfilt_pin_way         (lock_sfilt_pin_way),
+        .intake_sfilt_reserve_valid   (intake_sfilt_reserve_valid),
+        .intake_sfilt_reserve_lock    (intake_sfilt_reserve_lock),
+        .sfilt_intake_reserve_done    (sfilt_intake_reserve_done),
+        .sfilt_intake_reserve_wait    (sfilt_intake_reserve_wait),
+        .sfilt_intake_reserve_way     (sfilt_intake_reserve_way),
+        .sfilt_intake_reserve_slot    (sfilt_intake_reserve_slot),
+        .lock_sfilt_release_valid     (lock_sfilt_release_valid),
+        .lock_sfilt_release_line      (lock_sfilt_release_line),
+        .lock_sfilt_release_way       (lock_sfilt_release_way),
+        .lock_sfilt_release_holders   (lock_sfilt_release_holders),
+        .sfilt_bi_recall_valid        (sfilt_bi_recall_valid),
+        .sfilt_bi_recall_slot         (sfilt_bi_recall_slot),
+        .sfilt_bi_recall_line         (sfilt_bi_recall_line),
+        .sfilt_bi_recall_hosts        (sfilt_bi_recall_hosts),
+        .bi_sfilt_recall_ready        (bi_sfilt_recall_ready),
+        .bi_sfilt_recall_done_valid   (bi_sfilt_recall_done_valid),
+        .bi_sfilt_recall_done_slot    (bi_sfilt_recall_done_slot),
+        .sfilt_lock_recall_done_valid (sfilt_lock_recall_done_valid),
+        .sfilt_lock_recall_done_slot  (sfilt_lock_recall_done_slot),
+        .sfilt_lock_reserve_done_valid(sfilt_lock_reserve_done_valid),
+        .sfilt_lock_reserve_done_lock (sfilt_lock_reserve_done_lock),
+        .sfilt_lock_reserve_done_way  (sfilt_lock_reserve_done_way),
+        .csr_sfilt_unresp             (csr_slice_unresp),
+        .xtbl_sfilt_walk_valid        (xtbl_slice_walk_valid),
+        .xtbl_sfilt_walk_extent       (xtbl_slice_walk_extent),
+        .xtbl_sfilt_walk_hosts        (xtbl_slice_walk_hosts),
+        .sfilt_intake_walk_hold       (sfilt_intake_walk_hold),
+        .sfilt_xtbl_walk_done         (slice_xtbl_walk_done),
+        .sfilt_evt_recall             (sfilt_evt_recall)
+    );
+
+    lam_bi_trk #(
+        .SLICE_ID(SLICE_ID)
+    ) u_bi_trk (
+        .clk                       (clk),
+        .rst_n                     (rst_n),
+        .lock_bi_req_valid         (lock_bi_req_valid),
+        .lock_bi_req_lock          (lock_bi_req_lock),
+        .lock_bi_req_line          (lock_bi_req_line),
+        .lock_bi_req_hosts         (lock_bi_req_hosts),
+        .bi_lock_req_ready         (bi_lock_req_ready),
+        .bi_lock_done_valid        (bi_lock_done_valid),
+        .bi_lock_done_lock         (bi_lock_done_lock),
+        .sfilt_bi_recall_valid     (sfilt_bi_recall_valid),
+        .sfilt_bi_recall_slot      (sfilt_bi_recall_slot),
+        .sfilt_bi_recall_line      (sfilt_bi_recall_line),
+        .sfilt_bi_recall_hosts     (sfilt_bi_recall_hosts),
+        .bi_sfilt_recall_ready     (bi_sfilt_recall_ready),
+        .bi_sfilt_recall_done_valid(bi_sfilt_recall_done_valid),
+        .bi_sfilt_recall_done_slot (bi_sfilt_recall_done_slot),
+        .slice_hport_bi_valid      (slice_hport_bi_valid),
+        .slice_hport_bi            (slice_hport_bi),
+        .hport_slice_bi_ready      (hport_slice_bi_ready),
+        .hport_slice_bi_ack_valid  (hport_slice_bi_ack_valid),
+        .hport_slice_bi_ack        (hport_slice_bi_ack),
+        .csr_bi_timeout            (csr_slice_bi_timeout),
+        .csr_unresp                (csr_slice_unresp),
+        .bi_csr_timeout            (slice_csr_bi_timeout),
+        .bi_csr_err_valid          (bi_csr_err_valid),
+        .bi_csr_err                (bi_csr_err),
+        .bi_evt_sent               (bi_evt_sent),
+        .bi_evt_timeout            (bi_evt_timeout),
+        .bi_evt_stray              (bi_evt_stray)
+    );
+
+  end else begin : gen_no_bi
+    logic unused_bi_inputs;
+
+    assign unused_bi_inputs = ^{hport_slice_bi_ready, hport_slice_bi_ack_valid, hport_slice_bi_ack,
+        xtbl_slice_walk_valid, xtbl_slice_walk_extent, xtbl_slice_walk_hosts, csr_slice_bi_timeout,
+        intake_sfilt_lookup_valid, intake_sfilt_lookup_line, lock_sfilt_pin_valid,
+        lock_sfilt_pin_way, intake_sfilt_reserve_valid, intake_sfilt_reserve_lock,
+        lock_sfilt_release_valid, lock_sfilt_release_line, lock_sfilt_release_way,
+        lock_sfilt_release_holders, lock_bi_req_valid, lock_bi_req_lock, lock_bi_req_line,
+        lock_bi_req_hosts, sfilt_intake_reserve_slot};
+
+    assign sfilt_intake_hit = 1'b0;
+    assign sfilt_intake_way = '0;
+    assign sfilt_intake_holders = '0;
+    assign sfilt_intake_recalling = 1'b0;
+    assign sfilt_intake_recall_slot = '0;
+    assign sfilt_intake_reserve_done = 1'b0;
+    assign sfilt_intake_reserve_wait = 1'b0;
+    assign sfilt_intake_reserve_way = '0;
+    assign sfilt_intake_reserve_slot = '0;
+    assign sfilt_intake_walk_hold = 1'b0;
+    assign sfilt_lock_recall_done_valid = 1'b0;
+    assign sfilt_lock_recall_done_slot = '0;
+    assign sfilt_lock_reserve_done_valid = 1'b0;
+    assign sfilt_lock_reserve_done_lock = '0;
+    assign sfilt_lock_reserve_done_way = '0;
+    assign sfilt_evt_recall = 1'b0;
+    assign slice_xtbl_walk_done = 1'b1;
+    assign bi_lock_req_ready = 1'b0;
+    assign bi_lock_done_valid = 1'b0;
+    assign bi_lock_done_lock = '0;
+    assign slice_hport_bi_valid = '0;
+    assign slice_hport_bi = '0;
+    assign slice_csr_bi_timeout = '0;
+    assign bi_csr_err_valid = 1'b0;
+    assign bi_csr_err = '0;
+    assign bi_evt_sent = 1'b0;
+    assign bi_evt_timeout = 1'b0;
+    assign bi_evt_stray = 1'b0;
+  end
+
   // EVENTS AND ERRORS
   // Registered here, so the counters see each event two cycles late at most.
   lam_slice_evt_t evt;
@@ -808,6 +1098,10 @@ module lam_slice
     evt.mem_write_err = mreq_evt_wr_err;
     evt.writeback_err = mreq_evt_writeback_err;
     evt.contained = mreq_evt_contained;
+    evt.bi_sent = bi_evt_sent;
+    evt.bi_timeout = bi_evt_timeout;
+    evt.bi_stray = bi_evt_stray;
+    evt.recall = sfilt_evt_recall;
     evt.grant_refused = pipe_evt_grant_refused;
   end
 
@@ -819,14 +1113,15 @@ module lam_slice
     end else begin
       slice_csr_evt <= evt;
       slice_csr_err_valid <= {
-        mreq_csr_wr_err_valid, mreq_csr_rd_err_valid, pipe_csr_err_valid, intake_err_valid
+        bi_csr_err_valid, mreq_csr_wr_err_valid, mreq_csr_rd_err_valid, pipe_csr_err_valid,
+        intake_err_valid
       };
       slice_csr_fflags_valid <= pipe_fflags_valid || miss_fflags_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    slice_csr_err <= {mreq_csr_wr_err, mreq_csr_rd_err, pipe_csr_err, intake_err};
+    slice_csr_err <= {bi_csr_err, mreq_csr_wr_err, mreq_csr_rd_err, pipe_csr_err, intake_err};
     slice_csr_fflags <= (pipe_fflags_valid ? pipe_fflags : '0) | (miss_fflags_valid ? miss_fflags : '0);
   end
 
