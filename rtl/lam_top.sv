@@ -118,6 +118,12 @@ module lam_top
   lam_slice_evt_t [NUM_SLICES-1:0]                                 slice_csr_evt;
   logic           [NUM_SLICES-1:0][             3:0]               slice_csr_err_valid;
   lam_err_rec_t   [NUM_SLICES-1:0][             3:0]               slice_csr_err;
+  logic           [NUM_SLICES-1:0][NUM_ERR_PORTS-1:0]              slice_err_valid;
+  lam_err_rec_t   [NUM_SLICES-1:0][NUM_ERR_PORTS-1:0]              slice_err;
+  logic           [NUM_SLICES-1:0][   NUM_HOSTS-1:0]               slice_bi_valid;
+  lam_bi_t        [NUM_SLICES-1:0][   NUM_HOSTS-1:0]               slice_bi;
+  logic           [NUM_SLICES-1:0][   NUM_HOSTS-1:0]               slice_bi_timeout;
+  logic           [NUM_SLICES-1:0]                                 slice_walk_done;
   logic           [NUM_SLICES-1:0]                                 slice_csr_fflags_valid;
   lam_fflags_t    [NUM_SLICES-1:0]                                 slice_csr_fflags;
   logic           [NUM_SLICES-1:0]                                 slice_csr_contained;
@@ -264,7 +270,9 @@ module lam_top
         .LAM_HALF       (LAM_HALF),
         .LAM_ECC        (LAM_ECC),
         .LAM_CAS128     (LAM_CAS128),
+        .LAM_BI         (lam_cfg_pkg::LAM_BI),
         .LAM_CACHE_LINES(LAM_CACHE_LINES),
+        .LAM_SFILT_SETS (lam_cfg_pkg::LAM_SFILT_SETS),
         .SLICE_ID       (slice)
     ) slice_unit (
         .clk                     (clk),
@@ -303,12 +311,33 @@ module lam_top
         .slice_csr_trace_valid   (slice_csr_trace_valid[slice]),
         .slice_csr_trace         (slice_csr_trace[slice]),
         .slice_csr_evt           (slice_csr_evt[slice]),
-        .slice_csr_err_valid     (slice_csr_err_valid[slice]),
-        .slice_csr_err           (slice_csr_err[slice]),
+        .slice_csr_err_valid     (slice_err_valid[slice]),
+        .slice_csr_err           (slice_err[slice]),
         .slice_csr_fflags_valid  (slice_csr_fflags_valid[slice]),
         .slice_csr_fflags        (slice_csr_fflags[slice]),
-        .slice_csr_contained     (slice_csr_contained[slice])
+        .slice_csr_contained     (slice_csr_contained[slice]),
+        .slice_hport_bi_valid    (slice_bi_valid[slice]),
+        .slice_hport_bi          (slice_bi[slice]),
+        .hport_slice_bi_ready    ('1),
+        .hport_slice_bi_ack_valid('0),
+        .hport_slice_bi_ack      ('0),
+        .xtbl_slice_walk_valid   (1'b0),
+        .xtbl_slice_walk_extent  ('0),
+        .xtbl_slice_walk_hosts   ('0),
+        .slice_xtbl_walk_done    (slice_walk_done[slice]),
+        .csr_slice_bi_timeout    (BI_TIMEOUT_RESET),
+        .csr_slice_unresp        ('0),
+        .slice_csr_bi_timeout    (slice_bi_timeout[slice])
     );
+
+    // The host ports, the registers and the extent table do not take the
+    // back-invalidation ports yet.
+    logic unused_bi_outputs;
+
+    assign unused_bi_outputs = ^{slice_bi_valid[slice], slice_bi[slice], slice_walk_done[slice],
+        slice_bi_timeout[slice], slice_err_valid[slice][4], slice_err[slice][4]};
+    assign slice_csr_err_valid[slice] = slice_err_valid[slice][3:0];
+    assign slice_csr_err[slice] = slice_err[slice][3:0];
   end
 
 endmodule
