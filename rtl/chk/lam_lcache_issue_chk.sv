@@ -19,8 +19,10 @@ module lam_lcache_issue_chk
   default disable iff (!rst_n);
 
   // SPACING
+  // An EVICT reads no entry, so it needs no spacing.
   issued_owner_spaced_a :
-  assert property (sel_ready && ready_head.owner.cached && !ready_head.poison_wb |-> head_spaced);
+  assert property (sel_ready && ready_head.owner.cached && !ready_head.poison_wb
+      && (ready_head.owner.kind.cls != CL_EVICT) |-> head_spaced);
 
 endmodule
 

@@ -80,10 +80,12 @@ module lam_lcache_ready_chk
 
   // WRITE QUEUE
   // Request writes wait in the write queue and every other owner in the
-  // FIFO, so the FIFO head never waits for a write slot.
+  // FIFO, so the FIFO head never waits for a write slot. An EVICT needs no
+  // cache entry.
   for (genvar port = 0; port < 5; port++) begin : gen_route
     fifo_holds_cached_a :
-    assert property (fifo_push[port] |-> ready_push_data[port].owner.cached
+    assert property (fifo_push[port] |->
+        (ready_push_data[port].owner.cached || (ready_push_data[port].owner.kind.cls == CL_EVICT))
         && !ready_push_data[port].poison_wb);
 
     if (port < WRITE_PORTS) begin : gen_write

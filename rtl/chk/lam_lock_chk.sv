@@ -35,8 +35,32 @@ module lam_lock_chk
     input logic                                          release_valid,
     input logic       [ LOCK_IDX_W-1:0]                  release_lock,
     input logic                                          release_free,
-    input logic       [            1:0]                  release_push,
-    input logic       [            1:0][ LOCK_IDX_W-1:0] release_push_lock
+    input logic       [            2:0]                  release_push,
+    input logic       [            2:0][ LOCK_IDX_W-1:0] release_push_lock,
+    input logic                                          owner_park,
+    input logic       [ LOCK_IDX_W-1:0]                  intake_lock_owner_lock,
+    input lam_link_t                                     intake_lock_owner_link,
+    input logic       [    ENTRIES-1:0]                  park_q,
+    input logic       [    ENTRIES-1:0]                  hit_q,
+    input logic       [    ENTRIES-1:0][SFILT_WAY_W-1:0] way_q,
+    input logic       [    ENTRIES-1:0]                  reserve_q,
+    input logic       [    ENTRIES-1:0]                  recall_q,
+    input logic       [    ENTRIES-1:0]                  bi_q,
+    input logic                                          sfilt_lock_hit,
+    input logic       [SFILT_WAY_W-1:0]                  sfilt_lock_way,
+    input logic                                          sfilt_lock_recalling,
+    input logic                                          lock_sfilt_release_valid,
+    input logic                                          intake_lock_reserve_done,
+    input logic                                          intake_lock_reserve_wait,
+    input logic       [ LOCK_IDX_W-1:0]                  intake_lock_reserve_lock,
+    input logic                                          sfilt_lock_reserve_done_valid,
+    input logic       [ LOCK_IDX_W-1:0]                  sfilt_lock_reserve_done_lock,
+    input logic                                          lock_bi_req_valid,
+    input logic                                          bi_lock_req_ready,
+    input logic       [ LOCK_IDX_W-1:0]                  lock_bi_req_lock,
+    input logic       [  NUM_HOSTS-1:0]                  lock_bi_req_hosts,
+    input logic                                          bi_lock_done_valid,
+    input logic       [ LOCK_IDX_W-1:0]                  bi_lock_done_lock
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -60,7 +84,7 @@ module lam_lock_chk
       if (release_valid) begin
         releasing_q[release_lock] <= 1'b0;
       end
-      for (int port = 0; port < 2; port++) begin
+      for (int port = 0; port < 3; port++) begin
         if (release_push[port]) begin
           releasing_q[release_push_lock[port]] <= 1'b1;
         end
@@ -73,7 +97,9 @@ module lam_lock_chk
   // counts the waiters appended to it and the waiters made owner, and each
   // waiter keeps the append count it saw as its ticket. A grant must serve
   // the waiter whose ticket equals the entry's served count, which is FIFO
-  // order, and the waiter then leaves after exactly that many handoffs.
+  // order, and the waiter then leaves after exactly that many handoffs. A
+  // new owner that waits at intake 3 becomes the entry's first waiter again,
+  // with the ticket just below the served count.
   logic       [     ENTRIES-1:0]                  owned_q;
   logic       [     ENTRIES-1:0][    COUNT_W-1:0] appended_q;
   logic       [     ENTRIES-1:0][    COUNT_W-1:0] served_q;
@@ -113,12 +139,17 @@ module lam_lock_chk
       if (intake_alloc) begin
         owned_q[intake_lock] <= 1'b1;
       end
+      if (owner_park) begin
+        owned_q[intake_lock_owner_lock] <= 1'b0;
+        served_q[intake_lock_owner_lock] <= served_q[intake_lock_owner_lock] - 1'b1;
+        waiting_q[intake_lock_owner_link.rbuf] <= 1'b1;
+      end
       if (intake_append) begin
         appended_q[intake_lock] <= appended_q[intake_lock] + 1'b1;
         waiting_q[intake_lock_rbuf] <= 1'b1;
       end
       for (int lock = 0; lock < ENTRIES; lock++) begin
-        if (valid_q[lock] && !owned_q[lock]) begin
+        if (valid_q[lock] && !owned_q[lock] && !park_q[lock]) begin
           ownerless_q[lock] <= (ownerless_q[lock] == '1) ? ownerless_q[lock]
               : ownerless_q[lock] + 1'b1;
         end else begin
@@ -129,6 +160,11 @@ module lam_lock_chk
   end
 
   always_ff @(posedge clk) begin
+    if (owner_park) begin
+      waiter_lock_q[intake_lock_owner_link.rbuf] <= intake_lock_owner_lock;
+      ticket_q[intake_lock_owner_link.rbuf] <= served_q[intake_lock_owner_lock] - 1'b1;
+      waiter_kind_q[intake_lock_owner_link.rbuf] <= intake_lock_owner_link.kind;
+    end
     if (intake_append) begin
       waiter_lock_q[intake_lock_rbuf] <= intake_lock;
       ticket_q[intake_lock_rbuf] <= appended_q[intake_lock];
@@ -246,11 +282,55 @@ module lam_lock_chk
     assert property (valid_q[lock] |-> next_valid_q[lock] == (appended_q[lock] != served_q[lock]));
 
     // PROGRESS
-    // Each ownerless entry is in the release queue once, and the queue
-    // pops every cycle.
+    // Each ownerless entry that does not wait is in the release queue once,
+    // and the queue pops every cycle.
     release_bound_a :
     assert property (ownerless_q[lock] <= OWNERLESS_W'(ENTRIES));
+
+    // HOLDER STATE
+    // A parked entry has a next owner and no owner. A reservation or a wait
+    // never outlives the entry.
+    park_has_waiter_a :
+    assert property (park_q[lock] |-> valid_q[lock] && next_valid_q[lock] && !owned_q[lock]);
+
+    park_not_releasing_a :
+    assert property (park_q[lock] |-> !releasing_q[lock]);
+
+    wait_needs_entry_a :
+    assert property (reserve_q[lock] || recall_q[lock] || bi_q[lock] |-> valid_q[lock]);
   end
+
+  // FREE
+  free_without_wait_a :
+  assert property (release_free |-> !reserve_q[release_lock] && !recall_q[release_lock]
+      && !bi_q[release_lock] && !park_q[release_lock]);
+
+  free_writes_back_a :
+  assert property (lock_sfilt_release_valid |-> release_free && hit_q[release_lock]);
+
+  // FILTER WAY
+  // A lookup of a locked line with a way finds the line in that way.
+  hit_way_holds_line_a :
+  assert property (intake_append && hit_q[intake_lock] |->
+      sfilt_lock_hit && (sfilt_lock_way == way_q[intake_lock]) && !sfilt_lock_recalling);
+
+  // RESERVATIONS AND BIS
+  reserve_once_a :
+  assert property (intake_lock_reserve_done || intake_lock_reserve_wait |->
+      valid_q[intake_lock_reserve_lock] && !hit_q[intake_lock_reserve_lock]
+      && !reserve_q[intake_lock_reserve_lock]);
+
+  reserve_done_expected_a :
+  assert property (sfilt_lock_reserve_done_valid |->
+      valid_q[sfilt_lock_reserve_done_lock] && reserve_q[sfilt_lock_reserve_done_lock]);
+
+  bi_request_parked_a :
+  assert property (lock_bi_req_valid |->
+      park_q[lock_bi_req_lock] && !bi_q[lock_bi_req_lock] && (lock_bi_req_hosts != '0));
+
+  bi_done_expected_a :
+  assert property (bi_lock_done_valid |-> park_q[bi_lock_done_lock] && (bi_q[bi_lock_done_lock]
+      || (lock_bi_req_valid && bi_lock_req_ready && (lock_bi_req_lock == bi_lock_done_lock))));
 
   // ALLOCATE, APPEND AND STALL
   alloc_free_way_a :
@@ -379,5 +459,29 @@ bind lam_lock lam_lock_chk #(
     .release_lock            (release_lock),
     .release_free            (release_free),
     .release_push            (release_push),
-    .release_push_lock       (release_push_lock)
+    .release_push_lock       (release_push_lock),
+    .owner_park              (owner_park),
+    .intake_lock_owner_lock  (intake_lock_owner_lock),
+    .intake_lock_owner_link  (intake_lock_owner_link),
+    .park_q                  (park_q),
+    .hit_q                   (hit_q),
+    .way_q                   (way_q),
+    .reserve_q               (reserve_q),
+    .recall_q                (recall_q),
+    .bi_q                    (bi_q),
+    .sfilt_lock_hit          (sfilt_lock_hit),
+    .sfilt_lock_way          (sfilt_lock_way),
+    .sfilt_lock_recalling    (sfilt_lock_recalling),
+    .lock_sfilt_release_valid(lock_sfilt_release_valid),
+    .intake_lock_reserve_done(intake_lock_reserve_done),
+    .intake_lock_reserve_wait(intake_lock_reserve_wait),
+    .intake_lock_reserve_lock(intake_lock_reserve_lock),
+    .sfilt_lock_reserve_done_valid(sfilt_lock_reserve_done_valid),
+    .sfilt_lock_reserve_done_lock(sfilt_lock_reserve_done_lock),
+    .lock_bi_req_valid       (lock_bi_req_valid),
+    .bi_lock_req_ready       (bi_lock_req_ready),
+    .lock_bi_req_lock        (lock_bi_req_lock),
+    .lock_bi_req_hosts       (lock_bi_req_hosts),
+    .bi_lock_done_valid      (bi_lock_done_valid),
+    .bi_lock_done_lock       (bi_lock_done_lock)
 );

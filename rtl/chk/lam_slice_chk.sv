@@ -2,7 +2,9 @@
 module lam_slice_chk
   import lam_pkg::*;
   import lam_lcache_pkg::*;
-(
+#(
+    parameter int unsigned SFILT_SETS_BUILT = SFILT_SETS
+) (
     // Whole records come in, and only some of their fields are checked.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                                             clk,
@@ -36,7 +38,22 @@ module lam_slice_chk
     input logic                                             intake_issue_err_valid,
     input logic                                             err_fifo_in_ready,
     input logic                                             issue_miss_fill_valid,
-    input logic                                             fill_fifo_in_ready
+    input logic                                             fill_fifo_in_ready,
+    input logic           [LOCK_IDX_W-1:0]                  issue_lock_grant_lock,
+    input logic           [ NUM_HOSTS-1:0]                  csr_slice_unresp,
+    input logic           [LOCK_ENTRIES-1:0]                lock_valid_q,
+    input logic           [LOCK_ENTRIES-1:0][LINE_ADDR_W-1:0] lock_line_q,
+    input logic           [LOCK_ENTRIES-1:0][ NUM_HOSTS-1:0] lock_holders_q,
+    input logic           [LOCK_ENTRIES-1:0]                lock_hit_q,
+    input logic           [LOCK_ENTRIES-1:0][SFILT_WAY_W-1:0] lock_way_q,
+    input logic           [LOCK_ENTRIES-1:0]                lock_bi_q,
+    input logic           [LOCK_ENTRIES-1:0]                lock_recall_q,
+    input logic                                             intake_lock_reserve_done,
+    input logic           [LOCK_IDX_W-1:0]                  intake_lock_reserve_lock,
+    input logic           [SFILT_WAY_W-1:0]                 intake_lock_reserve_way,
+    input logic                                             sfilt_lock_reserve_done_valid,
+    input logic           [LOCK_IDX_W-1:0]                  sfilt_lock_reserve_done_lock,
+    input logic           [SFILT_WAY_W-1:0]                 sfilt_lock_reserve_done_way
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -86,6 +103,42 @@ module lam_slice_chk
   alu_stages_a :
   assert property (alu_pipe_valid_d6 == $past(pipe_alu_valid_d3, 3));
 
+  // BACK-INVALIDATION
+  // A slot that changes a line issues only once its lock entry has no
+  // unmarked holder, no BI wait and no recall wait.
+  logic changing_slot;
+
+  assign changing_slot = issue_pipe_valid && changes_class(issue_pipe_slot.req_kind.cls)
+      && (issue_pipe_slot.kind inside {SLOT_OP, SLOT_WRITE_MISS, SLOT_FILL});
+
+  change_without_holders_a :
+  assert property (changing_slot |->
+      ((lock_holders_q[issue_lock_grant_lock] & ~csr_slice_unresp) == '0)
+      && !lock_bi_q[issue_lock_grant_lock] && !lock_recall_q[issue_lock_grant_lock]);
+
+  // A filter way is named by the lock entry of one line at most. Each entry
+  // that takes a way by reservation is checked against every other entry.
+  localparam int unsigned SFILT_SET_W = $clog2(SFILT_SETS_BUILT);
+
+  function automatic logic [SFILT_SET_W-1:0] sfilt_set(logic [LINE_ADDR_W-1:0] line);
+    return line[SFILT_SET_W:1];
+  endfunction
+
+  for (genvar lock = 0; lock < LOCK_ENTRIES; lock++) begin : gen_way_owner
+    intake_way_unique_a :
+    assert property (intake_lock_reserve_done && (intake_lock_reserve_lock != LOCK_IDX_W'(lock))
+        && lock_valid_q[lock] && lock_hit_q[lock] |->
+        (sfilt_set(lock_line_q[lock]) != sfilt_set(lock_line_q[intake_lock_reserve_lock]))
+        || (lock_way_q[lock] != intake_lock_reserve_way));
+
+    recall_way_unique_a :
+    assert property (sfilt_lock_reserve_done_valid
+        && (sfilt_lock_reserve_done_lock != LOCK_IDX_W'(lock)) && lock_valid_q[lock]
+        && lock_hit_q[lock] |->
+        (sfilt_set(lock_line_q[lock]) != sfilt_set(lock_line_q[sfilt_lock_reserve_done_lock]))
+        || (lock_way_q[lock] != sfilt_lock_reserve_done_way));
+  end
+
   // QUEUES WITH A SINGLE PUSH
   err_slot_room_a :
   assert property (intake_issue_err_valid |-> err_fifo_in_ready);
@@ -119,7 +172,9 @@ module lam_slice_chk
 
 endmodule
 
-bind lam_slice lam_slice_chk slice_chk (
+bind lam_slice lam_slice_chk #(
+    .SFILT_SETS_BUILT(LAM_SFILT_SETS)
+) slice_chk (
     .clk                       (clk),
     .rst_n                     (rst_n),
     .sarb_slice_valid          (sarb_slice_valid),
@@ -151,5 +206,20 @@ bind lam_slice lam_slice_chk slice_chk (
     .intake_issue_err_valid    (intake_issue_err_valid),
     .err_fifo_in_ready         (u_issue.u_ready.err_fifo.in_ready),
     .issue_miss_fill_valid     (issue_miss_fill_valid),
-    .fill_fifo_in_ready        (u_miss.fill_queue.in_ready)
+    .fill_fifo_in_ready        (u_miss.fill_queue.in_ready),
+    .issue_lock_grant_lock     (issue_lock_grant_lock),
+    .csr_slice_unresp          (csr_slice_unresp),
+    .lock_valid_q              (u_lock.valid_q),
+    .lock_line_q               (u_lock.line_q),
+    .lock_holders_q            (u_lock.holders_q),
+    .lock_hit_q                (u_lock.hit_q),
+    .lock_way_q                (u_lock.way_q),
+    .lock_bi_q                 (u_lock.bi_q),
+    .lock_recall_q             (u_lock.recall_q),
+    .intake_lock_reserve_done  (intake_lock_reserve_done),
+    .intake_lock_reserve_lock  (intake_lock_reserve_lock),
+    .intake_lock_reserve_way   (intake_lock_reserve_way),
+    .sfilt_lock_reserve_done_valid(sfilt_lock_reserve_done_valid),
+    .sfilt_lock_reserve_done_lock(sfilt_lock_reserve_done_lock),
+    .sfilt_lock_reserve_done_way(sfilt_lock_reserve_done_way)
 );
