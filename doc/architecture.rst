@@ -428,7 +428,7 @@ Request writes (WRITE misses and poison rewrites) do not enter the FIFO.
 They wait in a write queue of their own until a request write slot is free,
 so that a FIFO head never has to wait for a write slot. The queue holds
 the same records as the FIFO without the cache entry, and it is as deep as
-the FIFO (128 entries of 23 bits per slice), because every lock entry can be
+the FIFO (128 entries of 24 bits per slice), because every lock entry can be
 a waiting request write. Its head is offered to D0 only when a request slot
 is free and, for a poison rewrite, no rewrite hold is on. The offer depends
 on flops alone, so the select in front of the cache-state read becomes a
@@ -1020,6 +1020,15 @@ When the request allocates a lock entry, the entry copies the lookup: hit
 and way (and the way is pinned), or the recall slot to wait for. When it
 appends, the entry already holds the line's state and the lookup is unused.
 
+The row is read for the request that will be in Intake 2 in the next cycle.
+A request held in Intake 2 by a full lock set reads its row again in every
+cycle, so the result it allocates with is one cycle old at most. A line can
+be allocated again in the cycle in which its old entry frees, and its lookup
+was then read before the old entry's mask went back to the filter. The new
+entry therefore takes the old entry's hit, way and mask, and the write-back
+and the pin are left out, so the way stays pinned throughout. A recall that
+ends in the cycle of the lookup that reports it is not waited for.
+
 A READ_S whose host is not marked reserves a way at intake if its lock entry
 has neither a hit nor a reservation. The reservation takes an invalid way, or
 else the pseudo-LRU victim among ways that are neither pinned nor Recalling.
@@ -1049,12 +1058,31 @@ When the wait ends, the owner is routed as it would have been: to the ready
 FIFO if its line is cached, else to the miss queue. An owner that needs no
 wait is routed in the same cycle as before, so no hit path gains a cycle.
 
+A waiting owner is kept as the entry's next owner, and the entry is marked
+parked. At a handoff the lock simply stays with the entry, and a new owner at
+Intake 3 moves into the entry's next field as if it had been appended to an
+entry without owner. Each entry works out from its own flops whether its
+next owner must wait, so a route selects one bit by lock index, in parallel
+with the select of the next owner's record. Two changes of the same cycle
+are added after that select: a READ_S granted by the final slot that hands
+over, and a reservation that Intake 3 has just seen start a recall. A parked
+entry asks lam_bi_trk for BIs once its recall wait is over, one entry per
+cycle by round robin. One parked entry per cycle whose wait has ended goes
+back into the release queue, which hands it over after it checks the wait
+once more. A wait that turns out to be empty, for instance after an EVICT of
+the last holder or a host marked in the same cycle, costs only that round
+trip. An owner whose line was Evicting or Filling at Intake 3 keeps that fact
+in its entry while it waits, so a WRITE still goes to the miss queue.
+
 READ_S and EVICT are owners like any other. A READ_S slot is a READ slot.
 At its D0 it is granted if its host is not marked and the entry has a hit or
 a completed reservation, and then its host is added to the entry's mask and
-the entry has a hit. EVICT takes a slot that reads nothing, removes its host
-from the mask at D0, and is answered ST_OK with zero data. The grant travels
-with the slot to the response and the trace record.
+the entry has a hit. A READ_S miss is granted at its read return slot, also
+when the return carries an error. EVICT always goes to the ready FIFO, even
+when its line is not cached, and its slot (SLOT_DROP) reads nothing, needs no
+spacing and makes no fold. It removes its host from the mask at D0 and is
+answered ST_OK with zero data. The grant travels with the slot to the
+response and the trace record.
 
 When a lock entry frees, its holder mask is written back to its way with the
 line's tag, and the way is unpinned. The write is dropped if the way no
