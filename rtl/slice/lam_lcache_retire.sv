@@ -391,7 +391,7 @@ module lam_lcache_retire
     end else begin
       slice_csr_trace_valid <= valid_d7;
       pipe_rbuf_done_valid <= valid_d7 && request_record;
-      pipe_evt_hit <= valid_d7 && (slot_d7.kind == SLOT_OP);
+      pipe_evt_hit <= valid_d7 && (slot_d7.kind inside {SLOT_OP, SLOT_DROP});
       pipe_evt_miss <= valid_d7 && (slot_d7.kind inside {SLOT_FILL, SLOT_READ_RET, SLOT_WRITE_MISS});
       pipe_evt_writeback <= valid_d7
           && (slot_d7.kind inside {SLOT_EVICT, SLOT_POISON_WB, SLOT_FLUSH_WB});
