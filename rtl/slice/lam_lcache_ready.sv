@@ -119,7 +119,8 @@ module lam_lcache_ready
   for (genvar port = 0; port < 5; port++) begin : gen_route
     logic request_write;
     assign request_write = ready_push_data[port].poison_wb
-        || (!ready_push_data[port].owner.cached && (ready_push_data[port].owner.kind.cls != CL_EVICT));
+        || (!ready_push_data[port].owner.cached
+            && (ready_push_data[port].owner.kind.cls != CL_EVICT));
     if (port < WRITE_PORTS) begin : gen_write
       assign fifo_push[port] = ready_push[port] && !request_write;
       assign write_push[port] = ready_push[port] && request_write;
