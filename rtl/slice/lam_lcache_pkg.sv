@@ -14,11 +14,13 @@ package lam_lcache_pkg;
 
   // REQUEST KIND
   // Decoded once at intake and carried with every reference to the request.
-  typedef enum logic [1:0] {
-    CL_READ   = 2'd0,
-    CL_WRITE  = 2'd1,
-    CL_FETCH  = 2'd2,
-    CL_POSTED = 2'd3
+  typedef enum logic [2:0] {
+    CL_READ   = 3'd0,
+    CL_WRITE  = 3'd1,
+    CL_FETCH  = 3'd2,
+    CL_POSTED = 3'd3,
+    CL_READ_S = 3'd4,  // READ that may leave the host a copy
+    CL_EVICT  = 3'd5   // host drops its copy, no data
   } lam_class_e;
 
   typedef enum logic [1:0] {
@@ -180,7 +182,8 @@ package lam_lcache_pkg;
     SLOT_FILL       = 4'd6,
     SLOT_EVICT      = 4'd7,
     SLOT_FLUSH_WB   = 4'd8,
-    SLOT_FLUSH      = 4'd9
+    SLOT_FLUSH      = 4'd9,
+    SLOT_DROP       = 4'd10   // EVICT: no cache entry, no memory, zero data
   } lam_slot_e;
 
   typedef struct packed {
@@ -200,6 +203,7 @@ package lam_lcache_pkg;
     logic [WR_SLOT_W-1:0]   wr_slot;
     lam_status_e            status;        // intake status of an error slot, or a FLUSH's
     lam_fflags_t            flags;         // FLUSH completion
+    logic                   grant;         // READ_S: the host may keep the line
     logic [LINE_ADDR_W-1:0] line;          // writeback slots
   } lam_slot_t;
 
@@ -245,10 +249,16 @@ package lam_lcache_pkg;
   } lam_payload_t;
 
   // HELPERS
-  // Owners of cached lines and WRITE misses issue from the ready FIFO. Every
-  // other owner goes to memory first.
-  function automatic logic to_ready(logic cached, lam_class_e cls);
-    return cached || (cls == CL_WRITE);
+  // Owners of cached lines, WRITE misses and EVICTs issue from the ready
+  // FIFO. Every other owner goes to memory first, and so does a WRITE whose
+  // line was still leaving the cache when it was taken in.
+  function automatic logic to_ready(logic cached, logic blocked, lam_class_e cls);
+    return cached || ((cls == CL_WRITE) && !blocked) || (cls == CL_EVICT);
+  endfunction
+
+  // Classes after which no host may keep an old copy of the line
+  function automatic logic changes_class(lam_class_e cls);
+    return cls inside {CL_WRITE, CL_FETCH, CL_POSTED};
   endfunction
 
   function automatic lam_etype_e acc_etype(lam_acc_fmt_e fmt);
