@@ -699,7 +699,8 @@ module lam_flush
     slice_csr_trace.seq,
     slice_csr_trace.status,
     slice_csr_trace.miss,
-    slice_csr_trace.poison
+    slice_csr_trace.poison,
+    slice_csr_trace.grant
   };
 
 endmodule

@@ -128,7 +128,15 @@ module lam_lcache_retire
   lam_host_rsp_t rsp;
 
   always_comb begin
-    rsp = '{tag: info_d7.tag, status: ST_OK, poison: 1'b0, match: 1'b0, flags: '0, data: '0};
+    rsp = '{
+        tag: info_d7.tag,
+        status: ST_OK,
+        poison: 1'b0,
+        match: 1'b0,
+        grant: 1'b0,
+        flags: '0,
+        data: '0
+    };
     unique case (slot_d7.kind)
       SLOT_ERROR: rsp.status = slot_d7.status;
       SLOT_FLUSH: begin
@@ -210,6 +218,7 @@ module lam_lcache_retire
               status: wd_q.err ? ST_MEM_ERR : ST_OK,
               poison: 1'b0,
               match: 1'b0,
+              grant: 1'b0,
               flags: '0,
               data: '0
           }
@@ -278,6 +287,7 @@ module lam_lcache_retire
         status: rsp.status,
         miss: 1'b0,
         poison: rsp.poison,
+        grant: 1'b0,
         flags: rsp.flags
     };
     request_record = 1'b0;
@@ -308,6 +318,7 @@ module lam_lcache_retire
             status: ST_OK,
             miss: 1'b1,
             poison: 1'b1,
+            grant: 1'b0,
             flags: '0
         };
       end
@@ -323,6 +334,7 @@ module lam_lcache_retire
             status: ST_OK,
             miss: 1'b0,
             poison: slot_d7.poison,
+            grant: 1'b0,
             flags: flags_d7
         };
       end
@@ -338,6 +350,7 @@ module lam_lcache_retire
             status: ST_OK,
             miss: 1'b1,
             poison: slot_d7.poison,
+            grant: 1'b0,
             flags: leaving_flags
         };
       end
@@ -353,6 +366,7 @@ module lam_lcache_retire
             status: ST_OK,
             miss: 1'b1,
             poison: slot_d7.poison,
+            grant: 1'b0,
             flags: leaving_flags
         };
       end

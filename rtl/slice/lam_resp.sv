@@ -246,6 +246,7 @@ module lam_resp
               status: rsp_header_q.status,
               poison: rsp_header_q.poison,
               match: rsp_header_q.match,
+              grant: 1'b0,
               flags: rsp_header_q.flags,
               data: rsp_header_q.no_data ? '0 : payload_read_data
           }

@@ -7,7 +7,9 @@ module lam_slice
     parameter bit LAM_HALF = 1'b1,
     parameter bit LAM_ECC = 1'b1,
     parameter bit LAM_CAS128 = 1'b1,
+    parameter bit LAM_BI = 1'b1,
     parameter int unsigned LAM_CACHE_LINES = 256,
+    parameter int unsigned LAM_SFILT_SETS = SFILT_SETS,
     parameter int unsigned SLICE_ID = 0
 ) (
     input logic clk,
@@ -21,12 +23,16 @@ module lam_slice
     output logic           [LOCK_ENTRIES-1:0] slice_sarb_lock_busy,
 
     // extent table
-    output logic                       slice_xtbl_lookup_valid,
-    output logic        [EXTENT_W-1:0] slice_xtbl_lookup_extent,
-    input  lam_extent_t                xtbl_slice_entry,
-    input  logic                       xtbl_slice_busy,
-    input  logic                       xtbl_slice_snapshot,
-    output logic                       slice_xtbl_drained,
+    output logic                        slice_xtbl_lookup_valid,
+    output logic        [ EXTENT_W-1:0] slice_xtbl_lookup_extent,
+    input  lam_extent_t                 xtbl_slice_entry,
+    input  logic                        xtbl_slice_busy,
+    input  logic                        xtbl_slice_snapshot,
+    output logic                        slice_xtbl_drained,
+    input  logic                        xtbl_slice_walk_valid,
+    input  logic        [ EXTENT_W-1:0] xtbl_slice_walk_extent,
+    input  logic        [NUM_HOSTS-1:0] xtbl_slice_walk_hosts,
+    output logic                        slice_xtbl_walk_done,
 
     // responses
     output logic                           slice_hport_rsp_valid,
@@ -34,6 +40,13 @@ module lam_slice
     input  logic           [NUM_HOSTS-1:0] hport_slice_rsp_credit,
     output logic                           slice_hport_free_valid,
     output logic           [   HOST_W-1:0] slice_hport_free_host,
+
+    // back-invalidation, per host
+    output logic       [NUM_HOSTS-1:0] slice_hport_bi_valid,
+    output lam_bi_t    [NUM_HOSTS-1:0] slice_hport_bi,
+    input  logic       [NUM_HOSTS-1:0] hport_slice_bi_ready,
+    input  logic       [NUM_HOSTS-1:0] hport_slice_bi_ack_valid,
+    input  lam_bi_id_t [NUM_HOSTS-1:0] hport_slice_bi_ack,
 
     // AXI4 manager
     output logic        axi_awvalid,
@@ -53,14 +66,17 @@ module lam_slice
     input  lam_axi_r_t  axi_r,
 
     // registers and trace
-    output logic                 slice_csr_trace_valid,
-    output lam_trace_t           slice_csr_trace,
-    output lam_slice_evt_t       slice_csr_evt,
-    output logic           [3:0] slice_csr_err_valid,
-    output lam_err_rec_t   [3:0] slice_csr_err,
-    output logic                 slice_csr_fflags_valid,
-    output lam_fflags_t          slice_csr_fflags,
-    output logic                 slice_csr_contained
+    output logic                              slice_csr_trace_valid,
+    output lam_trace_t                        slice_csr_trace,
+    output lam_slice_evt_t                    slice_csr_evt,
+    output logic           [NUM_ERR_PORTS-1:0] slice_csr_err_valid,
+    output lam_err_rec_t   [NUM_ERR_PORTS-1:0] slice_csr_err,
+    output logic                              slice_csr_fflags_valid,
+    output lam_fflags_t                       slice_csr_fflags,
+    output logic                              slice_csr_contained,
+    input  logic           [ BI_TIMEOUT_W-1:0] csr_slice_bi_timeout,
+    input  logic           [    NUM_HOSTS-1:0] csr_slice_unresp,
+    output logic           [    NUM_HOSTS-1:0] slice_csr_bi_timeout
 );
 
   // REQUEST BUFFER
@@ -816,6 +832,7 @@ module lam_slice
     end else begin
       slice_csr_evt <= evt;
       slice_csr_err_valid <= {
+        1'b0,
         mreq_csr_wr_err_valid, mreq_csr_rd_err_valid, pipe_csr_err_valid, intake_err_valid
       };
       slice_csr_fflags_valid <= pipe_fflags_valid || miss_fflags_valid;
@@ -823,11 +840,24 @@ module lam_slice
   end
 
   always_ff @(posedge clk) begin
-    slice_csr_err <= {mreq_csr_wr_err, mreq_csr_rd_err, pipe_csr_err, intake_err};
+    slice_csr_err <= {lam_err_rec_t'('0), mreq_csr_wr_err, mreq_csr_rd_err, pipe_csr_err, intake_err};
     slice_csr_fflags <= (pipe_fflags_valid ? pipe_fflags : '0) | (miss_fflags_valid ? miss_fflags : '0);
   end
 
   assign slice_csr_contained = mreq_contained;
+
+  // BACK-INVALIDATION
+  // Held idle until the snoop filter and the BI tracker are placed here.
+  assign slice_hport_bi_valid = '0;
+  assign slice_hport_bi = '0;
+  assign slice_csr_bi_timeout = '0;
+  assign slice_xtbl_walk_done = 1'b1;
+
+  logic unused_bi;
+
+  assign unused_bi = ^{LAM_BI, LAM_SFILT_SETS, hport_slice_bi_ready, hport_slice_bi_ack_valid,
+                       hport_slice_bi_ack, csr_slice_bi_timeout, csr_slice_unresp,
+                       xtbl_slice_walk_valid, xtbl_slice_walk_extent, xtbl_slice_walk_hosts};
 
   // The pipeline keeps its own stage valids, so the ALU's D6 valid is not needed.
   logic unused_alu_valid;
