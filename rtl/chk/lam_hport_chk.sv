@@ -2,6 +2,7 @@
 module lam_hport_chk
   import lam_pkg::*;
 #(
+    parameter bit LAM_BI = 1'b1,
     parameter int unsigned QUEUE_DEPTH = 8,
     parameter int unsigned CAP = HOST_CAP,
     parameter int unsigned RESERVE = HOST_RESERVE,
@@ -39,7 +40,19 @@ module lam_hport_chk
     input logic                                              flush_active_q,
     input logic          [     TAG_W-1:0]                    flush_tag_q,
     input logic                                              out_valid_q,
-    input logic          [  2**TAG_W-1:0]                    tag_busy_q
+    input logic          [  2**TAG_W-1:0]                    tag_busy_q,
+
+    input logic                                              bi_valid,
+    input logic                                              bi_ready,
+    input lam_bi_t                                           bi,
+    input logic                                              bi_ack_valid,
+    input logic                                              bi_ack_ready,
+    input lam_bi_ack_t                                       bi_ack,
+    input logic          [NUM_SLICES-1:0]                    slice_hport_bi_valid,
+    input lam_bi_t       [NUM_SLICES-1:0]                    slice_hport_bi,
+    input logic          [NUM_SLICES-1:0]                    hport_slice_bi_ready,
+    input logic          [NUM_SLICES-1:0]                    hport_slice_bi_ack_valid,
+    input lam_bi_id_t    [NUM_SLICES-1:0]                    hport_slice_bi_ack
 );
 
   default clocking @(posedge clk);
@@ -240,47 +253,113 @@ module lam_hport_chk
     ));
   end
 
+  // BI OUTPUT
+  bi_held_a :
+  assert property (bi_valid && !bi_ready |=> bi_valid && $stable(bi));
+
+  bi_one_slice_a :
+  assert property ($onehot0(hport_slice_bi_ready));
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_bi_slice
+    bi_take_offered_a :
+    assert property (hport_slice_bi_ready[slice] |-> slice_hport_bi_valid[slice]);
+
+    bi_take_loads_a :
+    assert property (hport_slice_bi_ready[slice] |=> bi_valid && bi == $past(slice_hport_bi[slice]));
+
+    // The other slice's head is taken next when both wait.
+    bi_turns_a :
+    assert property (hport_slice_bi_ready[slice] ##1 (&slice_hport_bi_valid && (!bi_valid || bi_ready))
+        |-> hport_slice_bi_ready[1-slice]);
+  end
+
+  bi_load_when_free_a :
+  assert property (bi_valid && !bi_ready |-> hport_slice_bi_ready == '0);
+
+  // BI_ACK STEERING
+  // Each BI_ACK taken reaches the slice named in its identifier one cycle
+  // later, and no other.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_ack_slice
+    ack_steered_a :
+    assert property (bi_ack_valid && bi_ack_ready && (bi_ack.id.slice == 1'(slice))
+        |=> hport_slice_bi_ack_valid[slice] && hport_slice_bi_ack[slice] == $past(bi_ack.id)
+        && !hport_slice_bi_ack_valid[1-slice]);
+
+    ack_from_host_a :
+    assert property (hport_slice_bi_ack_valid[slice] |-> $past(
+        bi_ack_valid && bi_ack_ready && bi_ack.id.slice == 1'(slice)
+    ));
+  end
+
+  // RESET
+  // Checked with the reset itself, from its second edge, as in lam_top_chk.
+  bi_quiet_in_reset_a :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n [*2]
+      |-> !bi_valid && !bi_ack_ready && hport_slice_bi_ready == '0 && hport_slice_bi_ack_valid == '0);
+
+  if (LAM_BI) begin : gen_bi_open
+    ack_ready_out_of_reset_a :
+    assert property (rst_n && $past(rst_n) |-> bi_ack_ready);
+  end else begin : gen_bi_closed
+    bi_idle_a :
+    assert property (@(posedge clk) disable iff (1'b0) !bi_valid && !bi_ack_ready
+        && hport_slice_bi_ready == '0 && hport_slice_bi_ack_valid == '0);
+  end
+
   // KNOWN CONTROL
   control_known_a :
   assert property (!$isunknown(
-      {host_req_ready, host_rsp_valid, hport_sarb_valid, hport_slice_rsp_credit}
+      {host_req_ready, host_rsp_valid, hport_sarb_valid, hport_slice_rsp_credit, bi_valid,
+       bi_ack_ready, hport_slice_bi_ready, hport_slice_bi_ack_valid}
   ));
 
 endmodule
 
 bind lam_hport lam_hport_chk #(
+    .LAM_BI(LAM_BI),
     .QUEUE_DEPTH(QUEUE_DEPTH),
     .CAP(CAP),
     .RESERVE(RESERVE)
 ) hport_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .xtbl_hport_ready      (xtbl_hport_ready),
-    .host_req_valid        (host_req_valid),
-    .host_req_ready        (host_req_ready),
-    .host_req              (host_req),
-    .host_rsp_valid        (host_rsp_valid),
-    .host_rsp_ready        (host_rsp_ready),
-    .host_rsp              (host_rsp),
-    .hport_sarb_valid      (hport_sarb_valid),
-    .hport_sarb_req        (hport_sarb_req),
-    .hport_sarb_shared     (hport_sarb_shared),
-    .sarb_hport_grant      (sarb_hport_grant),
-    .slice_hport_rsp_valid (slice_hport_rsp_valid),
-    .slice_hport_rsp       (slice_hport_rsp),
-    .hport_slice_rsp_credit(hport_slice_rsp_credit),
-    .slice_hport_free      (slice_hport_free),
-    .ingress_valid_q       (ingress_valid_q),
-    .ingress_q             (ingress_q),
-    .ingress_leave         (ingress_leave),
-    .queue_in_valid        (queue_in_valid),
-    .rsp_in_ready          (rsp_in_ready),
-    .queue_count           (queue_count),
-    .rsp_count             (rsp_count),
-    .use_q                 (use_q),
-    .flush_absorb          (flush_absorb),
-    .flush_active_q        (flush_active_q),
-    .flush_tag_q           (flush_tag_q),
-    .out_valid_q           (out_valid_q),
-    .tag_busy_q            (tag_busy_q)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .xtbl_hport_ready        (xtbl_hport_ready),
+    .host_req_valid          (host_req_valid),
+    .host_req_ready          (host_req_ready),
+    .host_req                (host_req),
+    .host_rsp_valid          (host_rsp_valid),
+    .host_rsp_ready          (host_rsp_ready),
+    .host_rsp                (host_rsp),
+    .hport_sarb_valid        (hport_sarb_valid),
+    .hport_sarb_req          (hport_sarb_req),
+    .hport_sarb_shared       (hport_sarb_shared),
+    .sarb_hport_grant        (sarb_hport_grant),
+    .slice_hport_rsp_valid   (slice_hport_rsp_valid),
+    .slice_hport_rsp         (slice_hport_rsp),
+    .hport_slice_rsp_credit  (hport_slice_rsp_credit),
+    .slice_hport_free        (slice_hport_free),
+    .ingress_valid_q         (ingress_valid_q),
+    .ingress_q               (ingress_q),
+    .ingress_leave           (ingress_leave),
+    .queue_in_valid          (queue_in_valid),
+    .rsp_in_ready            (rsp_in_ready),
+    .queue_count             (queue_count),
+    .rsp_count               (rsp_count),
+    .use_q                   (use_q),
+    .flush_absorb            (flush_absorb),
+    .flush_active_q          (flush_active_q),
+    .flush_tag_q             (flush_tag_q),
+    .out_valid_q             (out_valid_q),
+    .tag_busy_q              (tag_busy_q),
+    .bi_valid                (bi_valid),
+    .bi_ready                (bi_ready),
+    .bi                      (bi),
+    .bi_ack_valid            (bi_ack_valid),
+    .bi_ack_ready            (bi_ack_ready),
+    .bi_ack                  (bi_ack),
+    .slice_hport_bi_valid    (slice_hport_bi_valid),
+    .slice_hport_bi          (slice_hport_bi),
+    .hport_slice_bi_ready    (hport_slice_bi_ready),
+    .hport_slice_bi_ack_valid(hport_slice_bi_ack_valid),
+    .hport_slice_bi_ack      (hport_slice_bi_ack)
 );

@@ -3,6 +3,7 @@ module lam_hport
   import lam_pkg::*;
   import lam_lcache_pkg::*;
 #(
+    parameter  bit          LAM_BI      = 1'b1,
     parameter  int unsigned QUEUE_DEPTH = 8,
     parameter  int unsigned CAP         = HOST_CAP,
     parameter  int unsigned RESERVE     = HOST_RESERVE,
@@ -35,7 +36,22 @@ module lam_hport
     input  logic          [NUM_SLICES-1:0] slice_hport_rsp_valid,
     input  lam_host_rsp_t [NUM_SLICES-1:0] slice_hport_rsp,
     output logic          [NUM_SLICES-1:0] hport_slice_rsp_credit,
-    input  logic          [NUM_SLICES-1:0] slice_hport_free
+    input  logic          [NUM_SLICES-1:0] slice_hport_free,
+
+    // BACK-INVALIDATION TOWARD THE HOST
+    output logic        bi_valid,
+    input  logic        bi_ready,
+    output lam_bi_t     bi,
+    input  logic        bi_ack_valid,
+    output logic        bi_ack_ready,
+    input  lam_bi_ack_t bi_ack,
+
+    // BACK-INVALIDATION FROM AND TO THE SLICES
+    input  logic       [NUM_SLICES-1:0] slice_hport_bi_valid,
+    input  lam_bi_t    [NUM_SLICES-1:0] slice_hport_bi,
+    output logic       [NUM_SLICES-1:0] hport_slice_bi_ready,
+    output logic       [NUM_SLICES-1:0] hport_slice_bi_ack_valid,
+    output lam_bi_id_t [NUM_SLICES-1:0] hport_slice_bi_ack
 );
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -391,6 +407,113 @@ module lam_hport
         tag_busy_q[tag] <= tag_set;
       end
     end
+  end
+
+  // BACK-INVALIDATION
+  logic          bi_valid_q;
+  lam_bi_t       bi_q;
+  logic          bi_ack_valid_q;
+  lam_bi_id_t    bi_ack_q;
+
+  if (LAM_BI) begin : gen_bi
+    // BI_ACK is taken from the first cycle after reset, and BIs are loaded
+    // from the same cycle.
+    logic                  bi_open_q;
+    logic                  bi_load_ok;
+    logic [NUM_SLICES-1:0] bi_take;
+    logic                  bi_turn_q;
+    lam_bi_t               bi_next;
+    logic                  bi_ack_take;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bi_open_q <= 1'b0;
+      end else begin
+        bi_open_q <= 1'b1;
+      end
+    end
+
+    // OUTPUT REGISTER
+    // The two slices take turns, as for responses.
+    assign bi_load_ok = bi_open_q && (!bi_valid_q || bi_ready);
+
+    always_comb begin
+      bi_take = '0;
+      bi_next = slice_hport_bi[bi_turn_q];
+      if (bi_load_ok) begin
+        if (slice_hport_bi_valid[bi_turn_q]) begin
+          bi_take[bi_turn_q] = 1'b1;
+        end else if (slice_hport_bi_valid[!bi_turn_q]) begin
+          bi_take[!bi_turn_q] = 1'b1;
+          bi_next = slice_hport_bi[!bi_turn_q];
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bi_valid_q <= 1'b0;
+        bi_turn_q  <= 1'b0;
+      end else begin
+        if (bi_load_ok) begin
+          bi_valid_q <= |bi_take;
+        end
+        if (|bi_take) begin
+          bi_turn_q <= bi_take[0];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (|bi_take) begin
+        bi_q <= bi_next;
+      end
+    end
+
+    assign hport_slice_bi_ready = bi_take;
+
+    // BI_ACK INPUT
+    assign bi_ack_take = bi_ack_valid && bi_open_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bi_ack_valid_q <= 1'b0;
+      end else begin
+        bi_ack_valid_q <= bi_ack_take;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (bi_ack_take) begin
+        bi_ack_q <= bi_ack.id;
+      end
+    end
+
+    assign bi_ack_ready = bi_open_q;
+
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_ack_route
+      assign hport_slice_bi_ack_valid[slice] = bi_ack_valid_q && (bi_ack_q.slice == 1'(slice));
+    end
+  end else begin : gen_no_bi
+    assign bi_valid_q = 1'b0;
+    assign bi_q = '0;
+    assign bi_ack_valid_q = 1'b0;
+    assign bi_ack_q = '0;
+    assign bi_ack_ready = 1'b0;
+    assign hport_slice_bi_ready = '0;
+    assign hport_slice_bi_ack_valid = '0;
+
+    logic unused_bi;
+
+    assign unused_bi = ^{bi_ready, bi_ack_valid, bi_ack, slice_hport_bi_valid, slice_hport_bi,
+                         bi_ack_valid_q};
+  end
+
+  assign bi_valid = bi_valid_q;
+  assign bi = bi_q;
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_ack_payload
+    assign hport_slice_bi_ack[slice] = bi_ack_q;
   end
 
   // QUEUE STATUS
