@@ -1,7 +1,9 @@
 // Assertions for lam_csr.
 module lam_csr_chk
   import lam_pkg::*;
-(
+#(
+    parameter bit LAM_BI = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -17,7 +19,14 @@ module lam_csr_chk
     input logic       [NUM_SLICES-1:0] slice_csr_trace_valid,
     input lam_trace_t [NUM_SLICES-1:0] slice_csr_trace,
     input logic       [NUM_SLICES-1:0] trace_valid,
-    input lam_trace_t [NUM_SLICES-1:0] trace
+    input lam_trace_t [NUM_SLICES-1:0] trace,
+
+    input logic [NUM_SLICES-1:0][NUM_HOSTS-1:0] slice_csr_bi_timeout,
+    input logic [BI_TIMEOUT_W-1:0]              csr_slice_bi_timeout,
+    input logic [   NUM_HOSTS-1:0]              csr_slice_unresp,
+    input logic [   NUM_HOSTS-1:0]              unresp_q,
+    input logic [   NUM_HOSTS-1:0]              unresp_set,
+    input logic [   NUM_HOSTS-1:0]              unresp_clear
 );
 
   default clocking @(posedge clk);
@@ -61,9 +70,50 @@ module lam_csr_chk
     assert property (trace_valid[slice] |-> trace[slice] == $past(slice_csr_trace[slice]));
   end
 
+  // BI_UNRESP
+  unresp_out_a :
+  assert property (csr_slice_unresp == unresp_q);
+
+  timeout_nonzero_a :
+  assert property (csr_slice_bi_timeout != '0);
+
+  if (LAM_BI) begin : gen_unresp
+    for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_host
+      logic timed_out;
+
+      always_comb begin
+        timed_out = 1'b0;
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          timed_out = timed_out | slice_csr_bi_timeout[slice][host];
+        end
+      end
+
+      set_from_timeout_a :
+      assert property (timed_out |=> unresp_set[host]);
+
+      set_has_timeout_a :
+      assert property (unresp_set[host] |-> $past(timed_out));
+
+      // A set in the cycle of a clear wins.
+      set_wins_a :
+      assert property (unresp_set[host] |=> unresp_q[host]);
+
+      clear_a :
+      assert property (unresp_clear[host] && !unresp_set[host] |=> !unresp_q[host]);
+
+      hold_a :
+      assert property (!unresp_clear[host] && !unresp_set[host] |=> $stable(unresp_q[host]));
+    end
+  end else begin : gen_no_unresp
+    unresp_zero_a :
+    assert property (unresp_q == '0);
+  end
+
 endmodule
 
-bind lam_csr lam_csr_chk csr_chk (
+bind lam_csr lam_csr_chk #(
+    .LAM_BI(LAM_BI)
+) csr_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
     .apb_psel             (apb_psel),
@@ -77,5 +127,11 @@ bind lam_csr lam_csr_chk csr_chk (
     .slice_csr_trace_valid(slice_csr_trace_valid),
     .slice_csr_trace      (slice_csr_trace),
     .trace_valid          (trace_valid),
-    .trace                (trace)
+    .trace                (trace),
+    .slice_csr_bi_timeout (slice_csr_bi_timeout),
+    .csr_slice_bi_timeout (csr_slice_bi_timeout),
+    .csr_slice_unresp     (csr_slice_unresp),
+    .unresp_q             (unresp_q),
+    .unresp_set           (unresp_set),
+    .unresp_clear         (unresp_clear)
 );

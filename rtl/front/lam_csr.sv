@@ -6,6 +6,7 @@ module lam_csr
     parameter bit LAM_HALF = 1'b1,
     parameter bit LAM_ECC = 1'b1,
     parameter bit LAM_CAS128 = 1'b1,
+    parameter bit LAM_BI = 1'b1,
     parameter int unsigned LAM_CACHE_LINES = 256
 ) (
     input logic clk,
@@ -33,14 +34,17 @@ module lam_csr
     input  lam_extent_t                xtbl_csr_rdata,
 
     // SLICES
-    input logic           [NUM_SLICES-1:0]      slice_csr_trace_valid,
-    input lam_trace_t     [NUM_SLICES-1:0]      slice_csr_trace,
-    input lam_slice_evt_t [NUM_SLICES-1:0]      slice_csr_evt,
-    input logic           [NUM_SLICES-1:0][3:0] slice_csr_err_valid,
-    input lam_err_rec_t   [NUM_SLICES-1:0][3:0] slice_csr_err,
-    input logic           [NUM_SLICES-1:0]      slice_csr_fflags_valid,
-    input lam_fflags_t    [NUM_SLICES-1:0]      slice_csr_fflags,
-    input logic           [NUM_SLICES-1:0]      slice_csr_contained,
+    input  logic           [NUM_SLICES-1:0]                     slice_csr_trace_valid,
+    input  lam_trace_t     [NUM_SLICES-1:0]                     slice_csr_trace,
+    input  lam_slice_evt_t [NUM_SLICES-1:0]                     slice_csr_evt,
+    input  logic           [NUM_SLICES-1:0][NUM_ERR_PORTS-1:0] slice_csr_err_valid,
+    input  lam_err_rec_t   [NUM_SLICES-1:0][NUM_ERR_PORTS-1:0] slice_csr_err,
+    input  logic           [NUM_SLICES-1:0]                     slice_csr_fflags_valid,
+    input  lam_fflags_t    [NUM_SLICES-1:0]                     slice_csr_fflags,
+    input  logic           [NUM_SLICES-1:0]                     slice_csr_contained,
+    input  logic           [NUM_SLICES-1:0][    NUM_HOSTS-1:0] slice_csr_bi_timeout,
+    output logic           [ BI_TIMEOUT_W-1:0]                  csr_slice_bi_timeout,
+    output logic           [    NUM_HOSTS-1:0]                  csr_slice_unresp,
 
     // TRACE PORT AND INTERRUPT
     output logic       [NUM_SLICES-1:0] trace_valid,
@@ -48,7 +52,7 @@ module lam_csr
     output logic                        irq
 );
 
-  localparam int unsigned ERR_PORTS = 4;
+  localparam int unsigned ERR_PORTS = NUM_ERR_PORTS;
   localparam int unsigned ERR_SOURCES = NUM_SLICES * ERR_PORTS;
   localparam int unsigned FLAGS_W = $bits(lam_fflags_t);
   localparam int unsigned ENTRY_W = $bits(lam_extent_t);
@@ -59,12 +63,14 @@ module lam_csr
   localparam int unsigned ADDR_LOW_W = 32;
   localparam int unsigned ADDR_HIGH_W = ADDR_W - ADDR_LOW_W;
   localparam int unsigned LINES_W = 16;
+  localparam int unsigned LOG_CLASS_W = $clog2(NUM_ERR_CLASSES);
 
   // FIELD POSITIONS
   localparam int unsigned BUILD_COMBINE_BIT = 0;
   localparam int unsigned BUILD_HALF_BIT = 1;
   localparam int unsigned BUILD_ECC_BIT = 2;
   localparam int unsigned BUILD_CAS128_BIT = 3;
+  localparam int unsigned BUILD_BI_BIT = 4;
   localparam int unsigned BUILD_LINES_LSB = 16;
   localparam int unsigned STATUS_READY_BIT = 0;
   localparam int unsigned STATUS_CONTAINED_LSB = 8;
@@ -79,10 +85,23 @@ module lam_csr
   localparam logic [APB_ADDR_W-1:0] COUNTERS_END =
       REG_COUNTERS + APB_ADDR_W'(NUM_SLICES * COUNTER_SLICE_STRIDE);
 
+  // Classes and counters that the build has. Those left out read 0 and
+  // ignore writes, but stay mapped.
+  localparam int unsigned BI_CLASSES = 2;
+  localparam int unsigned BI_EVENTS = 5;
+  localparam logic [NUM_ERR_CLASSES-1:0] CLASS_MASK =
+      LAM_BI ? '1 : NUM_ERR_CLASSES'((1 << (NUM_ERR_CLASSES - BI_CLASSES)) - 1);
+  localparam int unsigned BUILT_EVENTS = LAM_BI ? NUM_EVENTS : NUM_EVENTS - BI_EVENTS;
+
   // PARAMETER CHECK
   if (NUM_EVENTS > 2 ** COUNTER_INDEX_W || NUM_EVENTS * 4 > COUNTER_SLICE_STRIDE)
   begin : gen_counter_check
     $error("lam_csr counter window is too small for the event vector");
+  end
+
+  if (ERR_LOG_END > REG_COUNTERS || int'(ERR_BI_TIMEOUT) != NUM_ERR_CLASSES - BI_CLASSES)
+  begin : gen_class_check
+    $error("lam_csr error classes do not fit the error log or the BI class mask");
   end
 
   // APB ACCESS
@@ -256,7 +275,8 @@ module lam_csr
   logic                       irq_q;
 
   assign irq_status_next = (irq_status_q & ~irq_status_clear) | class_seen;
-  assign irq_enable_next = irq_enable_write ? apb_pwdata[NUM_ERR_CLASSES-1:0] : irq_enable_q;
+  assign irq_enable_next = irq_enable_write ? apb_pwdata[NUM_ERR_CLASSES-1:0] & CLASS_MASK
+                                             : irq_enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -302,22 +322,81 @@ module lam_csr
 
       assign event_pulse = evt_q[slice][NUM_EVENTS-1-index];
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          counter_q[slice][index] <= '0;
-        end else if (counter_write[slice][index]) begin
-          counter_q[slice][index] <= apb_pwdata;
-        end else if (event_pulse) begin
-          counter_q[slice][index] <= counter_q[slice][index] + 1'b1;
+      if (index < BUILT_EVENTS) begin : gen_built
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            counter_q[slice][index] <= '0;
+          end else if (counter_write[slice][index]) begin
+            counter_q[slice][index] <= apb_pwdata;
+          end else if (event_pulse) begin
+            counter_q[slice][index] <= counter_q[slice][index] + 1'b1;
+          end
         end
+      end else begin : gen_left_out
+        logic unused_event;
+
+        assign unused_event = ^{event_pulse, counter_write[slice][index]};
+        assign counter_q[slice][index] = '0;
       end
     end
   end
 
+  // BACK-INVALIDATION REGISTERS
+  // Timeouts are registered on entry like the error records, so a host's
+  // BI_UNRESP bit, its log record and its interrupt appear in one cycle.
+  logic [BI_TIMEOUT_W-1:0] bi_timeout_q;
+  logic [   NUM_HOSTS-1:0] unresp_q;
+  logic [   NUM_HOSTS-1:0] unresp_set;
+  logic [   NUM_HOSTS-1:0] unresp_clear;
+  logic                    bi_timeout_write;
+
+  if (LAM_BI) begin : gen_bi_regs
+    logic [NUM_SLICES-1:0][NUM_HOSTS-1:0] timeout_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        timeout_q <= '0;
+      end else begin
+        timeout_q <= slice_csr_bi_timeout;
+      end
+    end
+
+    always_comb begin
+      unresp_set = '0;
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        unresp_set = unresp_set | timeout_q[slice];
+      end
+    end
+
+    // A timeout in the cycle of a clear leaves its bit set.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        unresp_q     <= '0;
+        bi_timeout_q <= BI_TIMEOUT_RESET;
+      end else begin
+        unresp_q <= (unresp_q & ~unresp_clear) | unresp_set;
+        if (bi_timeout_write) begin
+          bi_timeout_q <= apb_pwdata[BI_TIMEOUT_W-1:0];
+        end
+      end
+    end
+  end else begin : gen_no_bi_regs
+    logic unused_bi;
+
+    assign unresp_set = '0;
+    assign unused_bi = ^{slice_csr_bi_timeout, unresp_clear, unresp_set, bi_timeout_write};
+    assign unresp_q = '0;
+    assign bi_timeout_q = '0;
+  end
+
+  // A timeout of 0 would end a BI in the cycle it is sent, so it acts as 1.
+  assign csr_slice_bi_timeout = (bi_timeout_q == '0) ? BI_TIMEOUT_W'(1) : bi_timeout_q;
+  assign csr_slice_unresp = unresp_q;
+
   // REGISTER DECODE
   logic                       in_err_log;
   logic                       in_counters;
-  logic [                2:0] log_class;
+  logic [    LOG_CLASS_W-1:0] log_class;
   logic [                1:0] log_word;
   logic                       counter_slice;
   logic [COUNTER_INDEX_W-1:0] counter_index;
@@ -325,7 +404,7 @@ module lam_csr
 
   assign in_err_log = (apb_paddr >= REG_ERR_LOG) && (apb_paddr < ERR_LOG_END);
   assign in_counters = (apb_paddr >= REG_COUNTERS) && (apb_paddr < COUNTERS_END);
-  assign log_class = apb_paddr[4+:3];
+  assign log_class = apb_paddr[4+:LOG_CLASS_W];
   assign log_word = apb_paddr[3:2];
   assign counter_slice = apb_paddr[7];
   assign counter_index = apb_paddr[2+:COUNTER_INDEX_W];
@@ -356,6 +435,7 @@ module lam_csr
           reg_rdata[BUILD_HALF_BIT] = LAM_HALF;
           reg_rdata[BUILD_ECC_BIT] = LAM_ECC;
           reg_rdata[BUILD_CAS128_BIT] = LAM_CAS128;
+          reg_rdata[BUILD_BI_BIT] = LAM_BI;
           reg_rdata[BUILD_LINES_LSB+:LINES_W] = LINES_W'(LAM_CACHE_LINES);
         end
         REG_STATUS: begin
@@ -366,6 +446,8 @@ module lam_csr
         REG_IRQ_ENABLE: reg_rdata[NUM_ERR_CLASSES-1:0] = irq_enable_q;
         REG_FFLAGS0: reg_rdata[FLAGS_W-1:0] = fflags_q[0];
         REG_FFLAGS1: reg_rdata[FLAGS_W-1:0] = fflags_q[1];
+        REG_BI_TIMEOUT: reg_rdata[BI_TIMEOUT_W-1:0] = bi_timeout_q;
+        REG_BI_UNRESP: reg_rdata[NUM_HOSTS-1:0] = unresp_q;
         default: reg_mapped = 1'b0;
       endcase
     end
@@ -378,6 +460,8 @@ module lam_csr
     irq_enable_write = 1'b0;
     fflags_clear = '0;
     counter_write = '0;
+    unresp_clear = '0;
+    bi_timeout_write = 1'b0;
     if (reg_write) begin
       if (in_err_log) begin
         if (log_word == LOG_WORD_VALID) begin
@@ -393,6 +477,8 @@ module lam_csr
           REG_IRQ_ENABLE: irq_enable_write = 1'b1;
           REG_FFLAGS0: fflags_clear[0] = apb_pwdata[FLAGS_W-1:0];
           REG_FFLAGS1: fflags_clear[1] = apb_pwdata[FLAGS_W-1:0];
+          REG_BI_TIMEOUT: bi_timeout_write = 1'b1;
+          REG_BI_UNRESP: unresp_clear = apb_pwdata[NUM_HOSTS-1:0];
           default: ;
         endcase
       end
