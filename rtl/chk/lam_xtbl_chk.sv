@@ -1,7 +1,9 @@
 // Assertions for lam_xtbl.
 module lam_xtbl_chk
   import lam_pkg::*;
-(
+#(
+    parameter bit LAM_BI = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -19,7 +21,11 @@ module lam_xtbl_chk
     input logic        [  EXTENT_W-1:0]               csr_xtbl_extent,
     input lam_extent_t                                csr_xtbl_wdata,
     input logic                                       xtbl_csr_done,
-    input logic        [NUM_SLICES-1:0]               ram_write
+    input logic        [NUM_SLICES-1:0]               ram_write,
+    input logic                                       xtbl_slice_walk_valid,
+    input logic        [  EXTENT_W-1:0]               xtbl_slice_walk_extent,
+    input logic        [ NUM_HOSTS-1:0]               xtbl_slice_walk_hosts,
+    input logic        [NUM_SLICES-1:0]               slice_xtbl_walk_done
 );
 
   default clocking @(posedge clk);
@@ -80,6 +86,33 @@ module lam_xtbl_chk
       xtbl_sarb_pending_extent
   ));
 
+  // FILTER WALK
+  walk_removes_hosts_a :
+  assert property (xtbl_slice_walk_valid |-> xtbl_slice_walk_hosts != '0);
+
+  walk_after_drain_a :
+  assert property ($rose(xtbl_slice_walk_valid) |-> &slice_xtbl_drained && xtbl_sarb_pending_valid);
+
+  walk_held_a :
+  assert property (xtbl_slice_walk_valid && !(&slice_xtbl_walk_done) |=> xtbl_slice_walk_valid
+      && $stable({xtbl_slice_walk_extent, xtbl_slice_walk_hosts}));
+
+  walk_extent_pending_a :
+  assert property (xtbl_slice_walk_valid |-> xtbl_slice_walk_extent == xtbl_sarb_pending_extent);
+
+  // The copies are written only after both slices end the walk.
+  no_write_during_walk_a :
+  assert property (xtbl_slice_walk_valid |-> ram_write == '0);
+
+  walk_then_write_a :
+  assert property (xtbl_slice_walk_valid && (&slice_xtbl_walk_done) |=> !xtbl_slice_walk_valid
+      && ram_write == '1);
+
+  if (!LAM_BI) begin : gen_no_walk
+    no_walk_a :
+    assert property (!xtbl_slice_walk_valid);
+  end
+
   // REGISTER REQUEST (properties of lam_csr)
   request_held_a :
   assert property (csr_xtbl_valid && !xtbl_csr_done |=> csr_xtbl_valid);
@@ -103,7 +136,9 @@ module lam_xtbl_chk
 
 endmodule
 
-bind lam_xtbl lam_xtbl_chk xtbl_chk (
+bind lam_xtbl lam_xtbl_chk #(
+    .LAM_BI(LAM_BI)
+) xtbl_chk (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .xtbl_ready              (xtbl_ready),
@@ -120,5 +155,9 @@ bind lam_xtbl lam_xtbl_chk xtbl_chk (
     .csr_xtbl_extent         (csr_xtbl_extent),
     .csr_xtbl_wdata          (csr_xtbl_wdata),
     .xtbl_csr_done           (xtbl_csr_done),
-    .ram_write               (ram_write)
+    .ram_write               (ram_write),
+    .xtbl_slice_walk_valid   (xtbl_slice_walk_valid),
+    .xtbl_slice_walk_extent  (xtbl_slice_walk_extent),
+    .xtbl_slice_walk_hosts   (xtbl_slice_walk_hosts),
+    .slice_xtbl_walk_done    (slice_xtbl_walk_done)
 );

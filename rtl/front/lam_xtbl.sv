@@ -1,7 +1,9 @@
 // Extent table: one RAM copy per slice, clear walk after reset, and drained updates.
 module lam_xtbl
   import lam_pkg::*;
-(
+#(
+    parameter bit LAM_BI = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -14,6 +16,12 @@ module lam_xtbl
     output logic        [NUM_SLICES-1:0]               xtbl_slice_busy,
     output logic        [NUM_SLICES-1:0]               xtbl_slice_snapshot,
     input  logic        [NUM_SLICES-1:0]               slice_xtbl_drained,
+
+    // FILTER WALK
+    output logic                                       xtbl_slice_walk_valid,
+    output logic        [  EXTENT_W-1:0]               xtbl_slice_walk_extent,
+    output logic        [ NUM_HOSTS-1:0]               xtbl_slice_walk_hosts,
+    input  logic        [NUM_SLICES-1:0]               slice_xtbl_walk_done,
 
     // ARBITER
     output logic                                xtbl_sarb_pending_valid,
@@ -38,7 +46,7 @@ module lam_xtbl
   localparam int unsigned WORD_W = ENTRY_W * EXTENTS_PER_WORD;
   localparam logic [WORD_ADDR_W-1:0] LAST_WORD = WORD_ADDR_W'(WORDS - 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     XT_CLEAR,
     XT_IDLE,
     XT_READ,       // stealing the slice 0 lookup to read the word
@@ -46,6 +54,7 @@ module lam_xtbl
     XT_QUIESCE,    // waiting for the arbitrate registers to let go of the extent
     XT_SNAPSHOT,
     XT_DRAIN,
+    XT_WALK,       // slices recalling the removed hosts' copies in the extent
     XT_WRITE
   } xtbl_state_e;
 
@@ -59,6 +68,7 @@ module lam_xtbl
   logic                          drain_wait_q;
   logic                          done_q;
   lam_extent_t                   rdata_q;
+  logic        [  NUM_HOSTS-1:0] removed_q;
   logic        [ NUM_SLICES-1:0] busy_q;
   logic        [ NUM_SLICES-1:0] busy_next;
   logic                          snapshot_q;
@@ -83,7 +93,9 @@ module lam_xtbl
   // UPDATE SEQUENCE
   // An update holds new requests to the extent at the arbiter, waits until
   // the arbitrate registers hold none, snapshots both slices, waits for both
-  // to drain and then writes both copies in one cycle.
+  // to drain and then writes both copies in one cycle. An update that
+  // removes hosts has both slices walk their filters between the drain and
+  // the write.
   always_comb begin
     arbiter_clear = 1'b1;
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
@@ -128,6 +140,16 @@ module lam_xtbl
       end
       XT_DRAIN: begin
         if (!drain_wait_q && drained) begin
+          if (LAM_BI && (removed_q != '0)) begin
+            state_next = XT_WALK;
+          end else begin
+            busy_next  = '1;
+            state_next = XT_WRITE;
+          end
+        end
+      end
+      XT_WALK: begin
+        if (&slice_xtbl_walk_done) begin
           busy_next  = '1;
           state_next = XT_WRITE;
         end
@@ -175,8 +197,9 @@ module lam_xtbl
   // The slice 0 copy is read in XT_READ, so its data is valid in XT_READ_DATA.
   always_ff @(posedge clk) begin
     if (state_q == XT_READ_DATA) begin
-      word_q  <= ram_rdata[0];
-      rdata_q <= old_entry;
+      word_q    <= ram_rdata[0];
+      rdata_q   <= old_entry;
+      removed_q <= old_entry.host_mask & ~wdata_q.host_mask;
     end
   end
 
@@ -202,6 +225,11 @@ module lam_xtbl
 
   assign xtbl_sarb_pending_valid = pending_q;
   assign xtbl_sarb_pending_extent = extent_q;
+
+  // FILTER WALK
+  assign xtbl_slice_walk_valid = (state_q == XT_WALK);
+  assign xtbl_slice_walk_extent = extent_q;
+  assign xtbl_slice_walk_hosts = removed_q;
 
   // RAM COPIES
   // The table's own access takes the RAM in cycles marked busy, and the
