@@ -7,7 +7,9 @@ module lam_top
     parameter bit LAM_HALF = lam_cfg_pkg::LAM_HALF,
     parameter bit LAM_ECC = lam_cfg_pkg::LAM_ECC,
     parameter bit LAM_CAS128 = lam_cfg_pkg::LAM_CAS128,
-    parameter int unsigned LAM_CACHE_LINES = lam_cfg_pkg::LAM_CACHE_LINES
+    parameter bit LAM_BI = lam_cfg_pkg::LAM_BI,
+    parameter int unsigned LAM_CACHE_LINES = lam_cfg_pkg::LAM_CACHE_LINES,
+    parameter int unsigned LAM_SFILT_SETS = lam_cfg_pkg::LAM_SFILT_SETS
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +21,14 @@ module lam_top
     output logic          [NUM_HOSTS-1:0] host_rsp_valid,
     input  logic          [NUM_HOSTS-1:0] host_rsp_ready,
     output lam_host_rsp_t [NUM_HOSTS-1:0] host_rsp,
+
+    // BACK-INVALIDATION
+    output logic        [NUM_HOSTS-1:0] bi_valid,
+    input  logic        [NUM_HOSTS-1:0] bi_ready,
+    output lam_bi_t     [NUM_HOSTS-1:0] bi,
+    input  logic        [NUM_HOSTS-1:0] bi_ack_valid,
+    output logic        [NUM_HOSTS-1:0] bi_ack_ready,
+    input  lam_bi_ack_t [NUM_HOSTS-1:0] bi_ack,
 
     // AXI4 MANAGERS
     output logic        [NUM_SLICES-1:0] axi_awvalid,
@@ -93,6 +103,10 @@ module lam_top
   logic           [NUM_SLICES-1:0]                                 xtbl_slice_snapshot;
   logic           [NUM_SLICES-1:0]                                 slice_xtbl_drained;
   logic           [NUM_SLICES-1:0][    EXTENT_W-1:0]               sarb_xtbl_extent;
+  logic                                                            xtbl_slice_walk_valid;
+  logic           [  EXTENT_W-1:0]                                 xtbl_slice_walk_extent;
+  logic           [ NUM_HOSTS-1:0]                                 xtbl_slice_walk_hosts;
+  logic           [NUM_SLICES-1:0]                                 slice_xtbl_walk_done;
 
   logic                                                            csr_xtbl_valid;
   logic                                                            csr_xtbl_write;
@@ -112,12 +126,27 @@ module lam_top
   logic           [NUM_SLICES-1:0][      HOST_W-1:0]               slice_hport_free_host;
   logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               slice_free_for_host;
 
+  // BACK-INVALIDATION
+  logic           [NUM_SLICES-1:0][   NUM_HOSTS-1:0]               slice_hport_bi_valid;
+  lam_bi_t        [NUM_SLICES-1:0][   NUM_HOSTS-1:0]               slice_hport_bi;
+  logic           [NUM_SLICES-1:0][   NUM_HOSTS-1:0]               hport_slice_bi_ready;
+  logic           [NUM_SLICES-1:0][   NUM_HOSTS-1:0]               hport_slice_bi_ack_valid;
+  lam_bi_id_t     [NUM_SLICES-1:0][   NUM_HOSTS-1:0]               hport_slice_bi_ack;
+  logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               host_bi_valid;
+  lam_bi_t        [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               host_bi;
+  logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               host_bi_ready;
+  logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               host_bi_ack_valid;
+  lam_bi_id_t     [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               host_bi_ack;
+  logic           [  BI_TIMEOUT_W-1:0]                             csr_slice_bi_timeout;
+  logic           [ NUM_HOSTS-1:0]                                 csr_slice_unresp;
+  logic           [NUM_SLICES-1:0][   NUM_HOSTS-1:0]               slice_csr_bi_timeout;
+
   // SLICES TO REGISTERS
   logic           [NUM_SLICES-1:0]                                 slice_csr_trace_valid;
   lam_trace_t     [NUM_SLICES-1:0]                                 slice_csr_trace;
   lam_slice_evt_t [NUM_SLICES-1:0]                                 slice_csr_evt;
-  logic           [NUM_SLICES-1:0][             3:0]               slice_csr_err_valid;
-  lam_err_rec_t   [NUM_SLICES-1:0][             3:0]               slice_csr_err;
+  logic           [NUM_SLICES-1:0][NUM_ERR_PORTS-1:0]              slice_csr_err_valid;
+  lam_err_rec_t   [NUM_SLICES-1:0][NUM_ERR_PORTS-1:0]              slice_csr_err;
   logic           [NUM_SLICES-1:0]                                 slice_csr_fflags_valid;
   lam_fflags_t    [NUM_SLICES-1:0]                                 slice_csr_fflags;
   logic           [NUM_SLICES-1:0]                                 slice_csr_contained;
@@ -140,30 +169,56 @@ module lam_top
     end
   end
 
+  // BACK-INVALIDATION ROUTING
+  // The slices hold their BI heads and BI_ACK inputs per host, and each port
+  // sees one of each per slice.
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_bi_route
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_route_slice
+      assign host_bi_valid[host][slice] = slice_hport_bi_valid[slice][host];
+      assign host_bi[host][slice] = slice_hport_bi[slice][host];
+      assign hport_slice_bi_ready[slice][host] = host_bi_ready[host][slice];
+      assign hport_slice_bi_ack_valid[slice][host] = host_bi_ack_valid[host][slice];
+      assign hport_slice_bi_ack[slice][host] = host_bi_ack[host][slice];
+    end
+  end
+
   // HOST PORTS
   for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_hport
-    lam_hport hport (
-        .clk                   (clk),
-        .rst_n                 (rst_sync_n),
-        .xtbl_hport_ready      (xtbl_ready),
-        .host_req_valid        (host_req_valid[host]),
-        .host_req_ready        (host_req_ready[host]),
-        .host_req              (host_req[host]),
-        .host_rsp_valid        (host_rsp_valid[host]),
-        .host_rsp_ready        (host_rsp_ready[host]),
-        .host_rsp              (host_rsp[host]),
-        .hport_sarb_valid      (hport_sarb_valid[host]),
-        .hport_sarb_req        (hport_sarb_req[host]),
-        .hport_sarb_extent     (hport_sarb_extent[host]),
-        .hport_sarb_set        (hport_sarb_set[host]),
-        .hport_sarb_lock_rows  (hport_sarb_lock_rows[host]),
-        .hport_sarb_shared     (hport_sarb_shared[host]),
-        .hport_sarb_release    (hport_sarb_release[host]),
-        .sarb_hport_grant      (sarb_hport_grant[host]),
-        .slice_hport_rsp_valid (slice_rsp_valid_for_host[host]),
-        .slice_hport_rsp       (slice_rsp_payload),
-        .hport_slice_rsp_credit(hport_rsp_credit[host]),
-        .slice_hport_free      (slice_free_for_host[host])
+    lam_hport #(
+        .LAM_BI(LAM_BI)
+    ) hport (
+        .clk                     (clk),
+        .rst_n                   (rst_sync_n),
+        .xtbl_hport_ready        (xtbl_ready),
+        .host_req_valid          (host_req_valid[host]),
+        .host_req_ready          (host_req_ready[host]),
+        .host_req                (host_req[host]),
+        .host_rsp_valid          (host_rsp_valid[host]),
+        .host_rsp_ready          (host_rsp_ready[host]),
+        .host_rsp                (host_rsp[host]),
+        .hport_sarb_valid        (hport_sarb_valid[host]),
+        .hport_sarb_req          (hport_sarb_req[host]),
+        .hport_sarb_extent       (hport_sarb_extent[host]),
+        .hport_sarb_set          (hport_sarb_set[host]),
+        .hport_sarb_lock_rows    (hport_sarb_lock_rows[host]),
+        .hport_sarb_shared       (hport_sarb_shared[host]),
+        .hport_sarb_release      (hport_sarb_release[host]),
+        .sarb_hport_grant        (sarb_hport_grant[host]),
+        .slice_hport_rsp_valid   (slice_rsp_valid_for_host[host]),
+        .slice_hport_rsp         (slice_rsp_payload),
+        .hport_slice_rsp_credit  (hport_rsp_credit[host]),
+        .slice_hport_free        (slice_free_for_host[host]),
+        .bi_valid                (bi_valid[host]),
+        .bi_ready                (bi_ready[host]),
+        .bi                      (bi[host]),
+        .bi_ack_valid            (bi_ack_valid[host]),
+        .bi_ack_ready            (bi_ack_ready[host]),
+        .bi_ack                  (bi_ack[host]),
+        .slice_hport_bi_valid    (host_bi_valid[host]),
+        .slice_hport_bi          (host_bi[host]),
+        .hport_slice_bi_ready    (host_bi_ready[host]),
+        .hport_slice_bi_ack_valid(host_bi_ack_valid[host]),
+        .hport_slice_bi_ack      (host_bi_ack[host])
     );
   end
 
@@ -195,7 +250,9 @@ module lam_top
   end
 
   // EXTENT TABLE
-  lam_xtbl xtbl (
+  lam_xtbl #(
+      .LAM_BI(LAM_BI)
+  ) xtbl (
       .clk                     (clk),
       .rst_n                   (rst_sync_n),
       .xtbl_ready              (xtbl_ready),
@@ -205,6 +262,10 @@ module lam_top
       .xtbl_slice_busy         (xtbl_slice_busy),
       .xtbl_slice_snapshot     (xtbl_slice_snapshot),
       .slice_xtbl_drained      (slice_xtbl_drained),
+      .xtbl_slice_walk_valid   (xtbl_slice_walk_valid),
+      .xtbl_slice_walk_extent  (xtbl_slice_walk_extent),
+      .xtbl_slice_walk_hosts   (xtbl_slice_walk_hosts),
+      .slice_xtbl_walk_done    (slice_xtbl_walk_done),
       .xtbl_sarb_pending_valid (xtbl_sarb_pending_valid),
       .xtbl_sarb_pending_extent(xtbl_sarb_pending_extent),
       .sarb_xtbl_valid         (sarb_slice_valid),
@@ -223,6 +284,7 @@ module lam_top
       .LAM_HALF       (LAM_HALF),
       .LAM_ECC        (LAM_ECC),
       .LAM_CAS128     (LAM_CAS128),
+      .LAM_BI         (LAM_BI),
       .LAM_CACHE_LINES(LAM_CACHE_LINES)
   ) csr (
       .clk                   (clk),
@@ -252,6 +314,9 @@ module lam_top
       .slice_csr_fflags_valid(slice_csr_fflags_valid),
       .slice_csr_fflags      (slice_csr_fflags),
       .slice_csr_contained   (slice_csr_contained),
+      .slice_csr_bi_timeout  (slice_csr_bi_timeout),
+      .csr_slice_bi_timeout  (csr_slice_bi_timeout),
+      .csr_slice_unresp      (csr_slice_unresp),
       .trace_valid           (trace_valid),
       .trace                 (trace),
       .irq                   (irq)
@@ -264,7 +329,9 @@ module lam_top
         .LAM_HALF       (LAM_HALF),
         .LAM_ECC        (LAM_ECC),
         .LAM_CAS128     (LAM_CAS128),
+        .LAM_BI         (LAM_BI),
         .LAM_CACHE_LINES(LAM_CACHE_LINES),
+        .LAM_SFILT_SETS (LAM_SFILT_SETS),
         .SLICE_ID       (slice)
     ) slice_unit (
         .clk                     (clk),
@@ -280,11 +347,20 @@ module lam_top
         .xtbl_slice_busy         (xtbl_slice_busy[slice]),
         .xtbl_slice_snapshot     (xtbl_slice_snapshot[slice]),
         .slice_xtbl_drained      (slice_xtbl_drained[slice]),
+        .xtbl_slice_walk_valid   (xtbl_slice_walk_valid),
+        .xtbl_slice_walk_extent  (xtbl_slice_walk_extent),
+        .xtbl_slice_walk_hosts   (xtbl_slice_walk_hosts),
+        .slice_xtbl_walk_done    (slice_xtbl_walk_done[slice]),
         .slice_hport_rsp_valid   (slice_hport_rsp_valid[slice]),
         .slice_hport_rsp         (slice_hport_rsp[slice]),
         .hport_slice_rsp_credit  (hport_slice_rsp_credit[slice]),
         .slice_hport_free_valid  (slice_hport_free_valid[slice]),
         .slice_hport_free_host   (slice_hport_free_host[slice]),
+        .slice_hport_bi_valid    (slice_hport_bi_valid[slice]),
+        .slice_hport_bi          (slice_hport_bi[slice]),
+        .hport_slice_bi_ready    (hport_slice_bi_ready[slice]),
+        .hport_slice_bi_ack_valid(hport_slice_bi_ack_valid[slice]),
+        .hport_slice_bi_ack      (hport_slice_bi_ack[slice]),
         .axi_awvalid             (axi_awvalid[slice]),
         .axi_awready             (axi_awready[slice]),
         .axi_aw                  (axi_aw[slice]),
@@ -307,7 +383,10 @@ module lam_top
         .slice_csr_err           (slice_csr_err[slice]),
         .slice_csr_fflags_valid  (slice_csr_fflags_valid[slice]),
         .slice_csr_fflags        (slice_csr_fflags[slice]),
-        .slice_csr_contained     (slice_csr_contained[slice])
+        .slice_csr_contained     (slice_csr_contained[slice]),
+        .csr_slice_bi_timeout    (csr_slice_bi_timeout),
+        .csr_slice_unresp        (csr_slice_unresp),
+        .slice_csr_bi_timeout    (slice_csr_bi_timeout[slice])
     );
   end
 

@@ -7,12 +7,19 @@ module lam_top_chk
 
     input logic [NUM_HOSTS-1:0] host_req_ready,
     input logic [NUM_HOSTS-1:0] host_rsp_valid,
+    input logic [NUM_HOSTS-1:0] bi_valid,
+    input logic [NUM_HOSTS-1:0] bi_ack_ready,
     input logic                 apb_pready,
     input logic                 irq,
 
     input logic           [NUM_SLICES-1:0]                slice_hport_rsp_valid,
     input lam_slice_rsp_t [NUM_SLICES-1:0]                slice_hport_rsp,
-    input logic           [NUM_SLICES-1:0][NUM_HOSTS-1:0] hport_slice_rsp_credit
+    input logic           [NUM_SLICES-1:0][NUM_HOSTS-1:0] hport_slice_rsp_credit,
+
+    input logic       [NUM_SLICES-1:0][NUM_HOSTS-1:0] slice_hport_bi_valid,
+    input logic       [NUM_SLICES-1:0][NUM_HOSTS-1:0] hport_slice_bi_ready,
+    input logic       [NUM_SLICES-1:0][NUM_HOSTS-1:0] hport_slice_bi_ack_valid,
+    input lam_bi_id_t [NUM_SLICES-1:0][NUM_HOSTS-1:0] hport_slice_bi_ack
 );
 
   localparam int unsigned SHARED_ENTRIES = RBUF_ENTRIES - NUM_HOSTS * HOST_RESERVE;
@@ -48,7 +55,7 @@ module lam_top_chk
   // has no falling edge in simulation, so the flops take it at the first edge.
   quiet_in_reset_a :
   assert property (@(posedge clk) !rst_sync_n [*2] |-> host_req_ready == '0 && host_rsp_valid == '0
-      && !apb_pready && !irq);
+      && bi_valid == '0 && bi_ack_ready == '0 && !apb_pready && !irq);
 
   // SHARED POOL
   // Per slice, the free shared entries and every host's use above its
@@ -122,16 +129,37 @@ module lam_top_chk
     end
   end
 
+  // BACK-INVALIDATION
+  // A slice sees only BI_ACKs that name it, and a port takes only a head
+  // that its slice offers.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_bi_slice
+    for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_bi_host
+      ack_to_named_slice_a :
+      assert property (disable iff (!rst_sync_n) hport_slice_bi_ack_valid[slice][host]
+          |-> hport_slice_bi_ack[slice][host].slice == 1'(slice));
+
+      bi_take_offered_a :
+      assert property (disable iff (!rst_sync_n) hport_slice_bi_ready[slice][host]
+          |-> slice_hport_bi_valid[slice][host]);
+    end
+  end
+
 endmodule
 
 bind lam_top lam_top_chk top_chk (
-    .clk                   (clk),
-    .rst_sync_n            (rst_sync_n),
-    .host_req_ready        (host_req_ready),
-    .host_rsp_valid        (host_rsp_valid),
-    .apb_pready            (apb_pready),
-    .irq                   (irq),
-    .slice_hport_rsp_valid (slice_hport_rsp_valid),
-    .slice_hport_rsp       (slice_hport_rsp),
-    .hport_slice_rsp_credit(hport_slice_rsp_credit)
+    .clk                     (clk),
+    .rst_sync_n              (rst_sync_n),
+    .host_req_ready          (host_req_ready),
+    .host_rsp_valid          (host_rsp_valid),
+    .apb_pready              (apb_pready),
+    .irq                     (irq),
+    .slice_hport_rsp_valid   (slice_hport_rsp_valid),
+    .slice_hport_rsp         (slice_hport_rsp),
+    .hport_slice_rsp_credit  (hport_slice_rsp_credit),
+    .bi_valid                (bi_valid),
+    .bi_ack_ready            (bi_ack_ready),
+    .slice_hport_bi_valid    (slice_hport_bi_valid),
+    .hport_slice_bi_ready    (hport_slice_bi_ready),
+    .hport_slice_bi_ack_valid(hport_slice_bi_ack_valid),
+    .hport_slice_bi_ack      (hport_slice_bi_ack)
 );
