@@ -10,6 +10,8 @@
 #define LAM_REG_FFLAGS0        0x0018u
 #define LAM_REG_FFLAGS1        0x001Cu
 #define LAM_REG_FFLAGS(s)      (LAM_REG_FFLAGS0 + 4u * (s))
+#define LAM_REG_BI_TIMEOUT     0x0020u
+#define LAM_REG_BI_UNRESP      0x0024u
 #define LAM_REG_ERR_LOG        0x0100u
 #define LAM_REG_COUNTERS       0x0200u
 #define LAM_REG_EXTENT         0x8000u
@@ -26,6 +28,7 @@
 #define LAM_BUILD_HALF         (1u << 1)
 #define LAM_BUILD_ECC          (1u << 2)
 #define LAM_BUILD_CAS128       (1u << 3)
+#define LAM_BUILD_BI           (1u << 4)
 #define LAM_BUILD_LINES_SHIFT  16
 #define LAM_BUILD_LINES_MASK   0xFFFF0000u
 
@@ -42,8 +45,10 @@
 #define LAM_ERR_WRITEBACK      5u
 #define LAM_ERR_ECC_CORR       6u
 #define LAM_ERR_ECC_UNCORR     7u
-#define LAM_NUM_ERR_CLASSES    8u
-#define LAM_IRQ_MASK           0xFFu
+#define LAM_ERR_BI_TIMEOUT     8u
+#define LAM_ERR_BI_STRAY       9u
+#define LAM_NUM_ERR_CLASSES    10u
+#define LAM_IRQ_MASK           0x3FFu
 
 /* ERROR LOG, 16 BYTES A CLASS */
 #define LAM_REG_ERR_VALID(c)   (LAM_REG_ERR_LOG + 16u * (c) + 0x0u)
@@ -53,6 +58,11 @@
 #define LAM_ERR_VALID          (1u << 0)   /* write 1 to clear the record */
 #define LAM_ERR_HOST_MASK      0x7u
 #define LAM_ERR_ADDR_HI_MASK   0xFFFFFu
+
+/* BACK-INVALIDATION, BOTH 0 WITHOUT LAM_BUILD_BI */
+#define LAM_BI_TIMEOUT_MASK    0xFFFFu     /* cycles; 0 acts as 1 */
+#define LAM_BI_TIMEOUT_RESET   1024u
+#define LAM_BI_UNRESP_MASK     0xFFu       /* one bit a host, write 1 to clear */
 
 /* FP FLAGS, IN FFLAGS0/1 */
 #define LAM_FFLAG_NX           (1u << 0)
@@ -80,7 +90,12 @@
 #define LAM_CNT_MEM_WRITE_ERR  14u
 #define LAM_CNT_WRITEBACK_ERR  15u
 #define LAM_CNT_CONTAINED      16u
-#define LAM_NUM_COUNTERS       17u
+#define LAM_CNT_BI_SENT        17u
+#define LAM_CNT_BI_TIMEOUT     18u
+#define LAM_CNT_BI_STRAY       19u
+#define LAM_CNT_RECALL         20u
+#define LAM_CNT_GRANT_REFUSED  21u
+#define LAM_NUM_COUNTERS       22u
 #define LAM_COUNTER_STRIDE     0x80u
 #define LAM_REG_COUNTER(s, i)  (LAM_REG_COUNTERS + LAM_COUNTER_STRIDE * (s) + 4u * (i))
 
