@@ -17,7 +17,7 @@ import "DPI-C" function void lam_model_mem_read(input bit [34:0] line, output bi
 // TRACE REPLAY
 // mem_err: 0 OKAY, 1 SLVERR or DECERR, 2 OKAY but the slice was contained (read taken as poisoned)
 import "DPI-C" function void lam_model_op(input int host, input bit [644:0] req, input int miss,
-                                          input int mem_err, output bit [529:0] rsp);
+                                          input int mem_err, output bit [530:0] rsp);
 import "DPI-C" function int lam_model_fold(input bit [34:0] line);
 import "DPI-C" function int lam_model_writeback(input bit [34:0] line, input int flush,
                                                 input int host);
@@ -28,7 +28,7 @@ import "DPI-C" function int lam_model_wb_hosts(input bit [34:0] line);
 import "DPI-C" function void lam_model_flag_set(input int slice, input int hosts);
 import "DPI-C" function int lam_model_flag(input int slice);
 import "DPI-C" function int lam_model_flush(input int host, input int slice, input bit [644:0] req,
-                                            input int wb_err, output bit [529:0] rsp);
+                                            input int wb_err, output bit [530:0] rsp);
 
 // STATE
 import "DPI-C" function int lam_model_line_state(input bit [34:0] line, output bit [1023:0] data,

@@ -61,11 +61,11 @@ static void set_mask(request_t *req, int offset, int size) {
 
 static void set_poison(request_t *req) { put_bits(req->bits, 576, 1, 1); }
 
-static int rsp_status(const response_t *rsp) { return (int)get_bits(rsp->bits, 519, 3); }
-static int rsp_poison(const response_t *rsp) { return (int)get_bits(rsp->bits, 518, 1); }
-static int rsp_match(const response_t *rsp) { return (int)get_bits(rsp->bits, 517, 1); }
+static int rsp_status(const response_t *rsp) { return (int)get_bits(rsp->bits, 520, 3); }
+static int rsp_poison(const response_t *rsp) { return (int)get_bits(rsp->bits, 519, 1); }
+static int rsp_match(const response_t *rsp) { return (int)get_bits(rsp->bits, 518, 1); }
 static int rsp_flags(const response_t *rsp) { return (int)get_bits(rsp->bits, 512, 5); }
-static int rsp_tag(const response_t *rsp) { return (int)get_bits(rsp->bits, 522, 8); }
+static int rsp_tag(const response_t *rsp) { return (int)get_bits(rsp->bits, 523, 8); }
 
 static uint64_t rsp_data(const response_t *rsp, int offset, int size) {
   return get_bits(rsp->bits, 8 * offset, 8 * size);

@@ -38,6 +38,12 @@ module tb;
   logic          [NUM_SLICES-1:0] axi_rready;
   lam_axi_r_t    [NUM_SLICES-1:0] axi_r;
 
+  // BACK-INVALIDATION
+  // No host agent answers BIs yet, so every BI is taken and no BI_ACK is sent.
+  logic          [ NUM_HOSTS-1:0] bi_valid;
+  lam_bi_t       [ NUM_HOSTS-1:0] bi;
+  logic          [ NUM_HOSTS-1:0] bi_ack_ready;
+
   virtual lam_host_if host_vif[NUM_HOSTS];
   virtual lam_axi_if axi_vif[NUM_SLICES];
 
@@ -80,6 +86,12 @@ module tb;
       .host_rsp_valid(host_rsp_valid),
       .host_rsp_ready(host_rsp_ready),
       .host_rsp      (host_rsp),
+      .bi_valid      (bi_valid),
+      .bi_ready      ('1),
+      .bi            (bi),
+      .bi_ack_valid  ('0),
+      .bi_ack_ready  (bi_ack_ready),
+      .bi_ack        ('0),
       .axi_awvalid   (axi_awvalid),
       .axi_awready   (axi_awready),
       .axi_aw        (axi_aw),
@@ -183,9 +195,11 @@ module tb;
     test.env = env;
     env.mem.early = test.early_memory;
     test.cache_lines = lam_cfg_pkg::LAM_CACHE_LINES;
+    test.back_invalidation = lam_cfg_pkg::LAM_BI;
 
-    $display("test %s, seed %0d, build COMBINE=%0d HALF=%0d ECC=%0d CAS128=%0d", test_name, seed,
-             lam_cfg_pkg::LAM_COMBINE, lam_cfg_pkg::LAM_HALF, lam_cfg_pkg::LAM_ECC, lam_cfg_pkg::LAM_CAS128);
+    $display("test %s, seed %0d, build COMBINE=%0d HALF=%0d ECC=%0d CAS128=%0d BI=%0d", test_name, seed,
+             lam_cfg_pkg::LAM_COMBINE, lam_cfg_pkg::LAM_HALF, lam_cfg_pkg::LAM_ECC, lam_cfg_pkg::LAM_CAS128,
+             lam_cfg_pkg::LAM_BI);
     env.reset(16);
     test.run();
     env.finish(test.read_back);

@@ -3,6 +3,7 @@ class lam_test;
 
   lam_env env;
   int unsigned cache_lines = 256;
+  bit back_invalidation = 1'b1;  // build option LAM_BI
   bit read_back = 1'b1;
   bit early_memory;  // memory answers in 1 to 30 cycles
   bit failed;

@@ -1167,7 +1167,7 @@ class memory_error_log_test extends lam_spec_test;
       longint unsigned b_cycle;
 
       write_reg(REG_IRQ_STATUS, 32'hFF);
-      for (int c = 0; c < 8; c++) write_reg(REG_ERR_LOG + 16'(16 * c), 32'h1);
+      for (int c = 0; c < NUM_ERR_CLASSES; c++) write_reg(REG_ERR_LOG + 16'(16 * c), 32'h1);
       for (int i = 0; i < NUM_EVENTS; i++) read_counter(s, i, counts[i]);
 
       // READ miss
@@ -1328,8 +1328,8 @@ class apb_access_rules_test extends lam_spec_test;
     expect_access(1'b1, REG_EXTENT + 16'(4 * 3) + 3, 32'h0, 4'hF, 1'b1, "misaligned extent write", data);
     expect_access(1'b1, counter_addr(0, 0) + 1, 32'h77, 4'hF, 1'b1, "misaligned counter write", data);
     expect_access(1'b0, REG_ID + 2, 32'h0, 4'h0, 1'b1, "misaligned read", data);
-    expect_access(1'b0, REG_ERR_LOG + 16'(16 * 8), 32'h0, 4'h0, 1'b1, "read past the error log", data);
-    expect_access(1'b1, REG_ERR_LOG + 16'(16 * 8), 32'h1, 4'hF, 1'b1, "write past the error log", data);
+    expect_access(1'b0, REG_ERR_LOG + 16'(16 * NUM_ERR_CLASSES), 32'h0, 4'h0, 1'b1, "read past the error log", data);
+    expect_access(1'b1, REG_ERR_LOG + 16'(16 * NUM_ERR_CLASSES), 32'h1, 4'hF, 1'b1, "write past the error log", data);
     expect_access(1'b0, 16'h0400, 32'h0, 4'h0, 1'b1, "read of 0x0400", data);
     expect_value(REG_IRQ_ENABLE, 32'h5A, "IRQ_ENABLE after misaligned writes");
     expect_value(REG_EXTENT + 16'(4 * 3), 32'h1C3, "EXTENT 3 after a misaligned write");
@@ -1741,13 +1741,13 @@ class payload_layouts_test extends lam_spec_test;
     start();
 
     expect_bits("lam_host_req_t", $bits(lam_host_req_t), 645);
-    expect_bits("lam_host_rsp_t", $bits(lam_host_rsp_t), 530);
-    expect_bits("lam_trace_t", $bits(lam_trace_t), 83);
+    expect_bits("lam_host_rsp_t", $bits(lam_host_rsp_t), 531);
+    expect_bits("lam_trace_t", $bits(lam_trace_t), 84);
     expect_bits("lam_axi_ax_t", $bits(lam_axi_ax_t), 60);
     expect_bits("lam_axi_w_t", $bits(lam_axi_w_t), 578);
     expect_bits("lam_axi_b_t", $bits(lam_axi_b_t), 8);
     expect_bits("lam_axi_r_t", $bits(lam_axi_r_t), 522);
-    expect_bits("lam_slice_evt_t", NUM_EVENTS, 17);
+    expect_bits("lam_slice_evt_t", NUM_EVENTS, 22);
 
     req = '0; req.op = lam_op_e'('1); expect_field("req.op", 1024'(req), 644, 641);
     req = '0; req.etype = lam_etype_e'('1); expect_field("req.etype", 1024'(req), 640, 637);
@@ -1757,23 +1757,25 @@ class payload_layouts_test extends lam_spec_test;
     req = '0; req.mask = '1; expect_field("req.mask", 1024'(req), 575, 512);
     req = '0; req.data = '1; expect_field("req.data", 1024'(req), 511, 0);
 
-    rsp = '0; rsp.tag = '1; expect_field("rsp.tag", 1024'(rsp), 529, 522);
-    rsp = '0; rsp.status = lam_status_e'('1); expect_field("rsp.status", 1024'(rsp), 521, 519);
-    rsp = '0; rsp.poison = 1'b1; expect_field("rsp.poison", 1024'(rsp), 518, 518);
-    rsp = '0; rsp.match = 1'b1; expect_field("rsp.match", 1024'(rsp), 517, 517);
+    rsp = '0; rsp.tag = '1; expect_field("rsp.tag", 1024'(rsp), 530, 523);
+    rsp = '0; rsp.status = lam_status_e'('1); expect_field("rsp.status", 1024'(rsp), 522, 520);
+    rsp = '0; rsp.poison = 1'b1; expect_field("rsp.poison", 1024'(rsp), 519, 519);
+    rsp = '0; rsp.match = 1'b1; expect_field("rsp.match", 1024'(rsp), 518, 518);
+    rsp = '0; rsp.grant = 1'b1; expect_field("rsp.grant", 1024'(rsp), 517, 517);
     rsp = '0; rsp.flags = '1; expect_field("rsp.flags", 1024'(rsp), 516, 512);
     rsp = '0; rsp.data = '1; expect_field("rsp.data", 1024'(rsp), 511, 0);
 
-    rec = '0; rec.kind = lam_trace_kind_e'('1); expect_field("trace.kind", 1024'(rec), 82, 80);
-    rec = '0; rec.host = '1; expect_field("trace.host", 1024'(rec), 79, 77);
-    rec = '0; rec.tag = '1; expect_field("trace.tag", 1024'(rec), 76, 69);
-    rec = '0; rec.op = lam_op_e'('1); expect_field("trace.op", 1024'(rec), 68, 65);
-    rec = '0; rec.etype = lam_etype_e'('1); expect_field("trace.etype", 1024'(rec), 64, 61);
-    rec = '0; rec.line = '1; expect_field("trace.line", 1024'(rec), 60, 26);
-    rec = '0; rec.seq = '1; expect_field("trace.seq", 1024'(rec), 25, 10);
-    rec = '0; rec.status = lam_status_e'('1); expect_field("trace.status", 1024'(rec), 9, 7);
-    rec = '0; rec.miss = 1'b1; expect_field("trace.miss", 1024'(rec), 6, 6);
-    rec = '0; rec.poison = 1'b1; expect_field("trace.poison", 1024'(rec), 5, 5);
+    rec = '0; rec.kind = lam_trace_kind_e'('1); expect_field("trace.kind", 1024'(rec), 83, 81);
+    rec = '0; rec.host = '1; expect_field("trace.host", 1024'(rec), 80, 78);
+    rec = '0; rec.tag = '1; expect_field("trace.tag", 1024'(rec), 77, 70);
+    rec = '0; rec.op = lam_op_e'('1); expect_field("trace.op", 1024'(rec), 69, 66);
+    rec = '0; rec.etype = lam_etype_e'('1); expect_field("trace.etype", 1024'(rec), 65, 62);
+    rec = '0; rec.line = '1; expect_field("trace.line", 1024'(rec), 61, 27);
+    rec = '0; rec.seq = '1; expect_field("trace.seq", 1024'(rec), 26, 11);
+    rec = '0; rec.status = lam_status_e'('1); expect_field("trace.status", 1024'(rec), 10, 8);
+    rec = '0; rec.miss = 1'b1; expect_field("trace.miss", 1024'(rec), 7, 7);
+    rec = '0; rec.poison = 1'b1; expect_field("trace.poison", 1024'(rec), 6, 6);
+    rec = '0; rec.grant = 1'b1; expect_field("trace.grant", 1024'(rec), 5, 5);
     rec = '0; rec.flags = '1; expect_field("trace.flags", 1024'(rec), 4, 0);
 
     ax = '0; ax.id = '1; expect_field("ax.id", 1024'(ax), 59, 54);
@@ -1795,7 +1797,8 @@ class payload_layouts_test extends lam_spec_test;
 
     check(OP_READ == 0 && OP_WRITE == 1 && OP_FETCH_ADD == 2 && OP_FETCH_FADD == 3 && OP_SWAP == 4
           && OP_FETCH_MIN == 5 && OP_FETCH_MAX == 6 && OP_CAS == 7 && OP_ADD_P == 8 && OP_MIN_P == 9
-          && OP_MAX_P == 10 && OP_FADD_P == 11 && OP_FLUSH == 12, "opcode values differ from the opcode table");
+          && OP_MAX_P == 10 && OP_FADD_P == 11 && OP_FLUSH == 12 && OP_READ_S == 13 && OP_EVICT == 14,
+          "opcode values differ from the opcode table");
     check(ET_S8 == 0 && ET_S16 == 1 && ET_S32 == 2 && ET_S64 == 3 && ET_U8 == 4 && ET_U16 == 5 && ET_U32 == 6
           && ET_U64 == 7 && ET_F16 == 8 && ET_BF16 == 9 && ET_F32 == 10 && ET_F64 == 11 && ET_B128 == 12,
           "element type values differ from the type table");
@@ -1804,7 +1807,8 @@ class payload_layouts_test extends lam_spec_test;
     check(TR_OP == 0 && TR_FOLD == 1 && TR_WRITEBACK == 2 && TR_FLUSH == 3 && TR_POISON_WB == 4,
           "trace kind values differ from the record kinds");
     check(ERR_DECODE == 0 && ERR_ACCESS == 1 && ERR_REQUEST == 2 && ERR_MEM_READ == 3 && ERR_MEM_WRITE == 4
-          && ERR_WRITEBACK == 5 && ERR_ECC_CORR == 6 && ERR_ECC_UNCORR == 7, "error class values differ from the classes");
+          && ERR_WRITEBACK == 5 && ERR_ECC_CORR == 6 && ERR_ECC_UNCORR == 7 && ERR_BI_TIMEOUT == 8
+          && ERR_BI_STRAY == 9, "error class values differ from the classes");
   endtask
 endclass
 

@@ -238,17 +238,36 @@ class registers_test extends lam_test;
     // identity and status
     // ID of version 1.0
     id = 32'h4C41_4D10;
-    build = {16'(cache_lines), 12'b0, 1'(env.sb.cas128), 1'(env.sb.ecc), 1'(env.sb.half), 1'(env.sb.combine)};
+    build = {16'(cache_lines), 11'b0, 1'(back_invalidation), 1'(env.sb.cas128), 1'(env.sb.ecc), 1'(env.sb.half),
+             1'(env.sb.combine)};
     expect_reg(REG_ID, id, "ID");
     expect_reg(REG_BUILD, build, "BUILD");
     expect_reg(REG_STATUS, 32'h1, "STATUS");
     write_reg(REG_ID, 32'h0);
     expect_reg(REG_ID, id, "ID after a write");
     expect_unmapped(16'h000C);
-    expect_unmapped(16'h0020);
-    expect_unmapped(16'h0244);
+    expect_unmapped(16'h0028);
+    expect_unmapped(16'h01A0);
+    expect_unmapped(16'h0258);
     expect_unmapped(16'h02FC);
     expect_unmapped(16'h7FFC);
+
+    // back-invalidation registers, which read 0 and ignore writes without LAM_BI
+    expect_reg(REG_BI_TIMEOUT, back_invalidation ? 32'(BI_TIMEOUT_RESET) : 32'h0, "BI_TIMEOUT");
+    expect_reg(REG_BI_UNRESP, 32'h0, "BI_UNRESP");
+    write_reg(REG_BI_TIMEOUT, 32'hFFFF_0123);
+    expect_reg(REG_BI_TIMEOUT, back_invalidation ? 32'h0123 : 32'h0, "BI_TIMEOUT after a write");
+    write_reg(REG_BI_TIMEOUT, 32'(BI_TIMEOUT_RESET));
+    write_reg(REG_BI_UNRESP, 32'hFF);
+    expect_reg(REG_BI_UNRESP, 32'h0, "BI_UNRESP after a write");
+    write_reg(REG_IRQ_ENABLE, 32'h3FF);
+    expect_reg(REG_IRQ_ENABLE, back_invalidation ? 32'h3FF : 32'hFF, "IRQ_ENABLE with every class");
+    write_reg(REG_IRQ_ENABLE, 32'h0);
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      write_reg(counter_addr(s, 17), 32'h55);
+      expect_reg(counter_addr(s, 17), back_invalidation ? 32'h55 : 32'h0, $sformatf("COUNTER %0d 17 after a write", s));
+      write_reg(counter_addr(s, 17), 32'h0);
+    end
 
     // extent window
     env.set_extent(7, 8'hA5, 1'b1);
@@ -286,7 +305,7 @@ class registers_test extends lam_test;
     expect_reg(REG_IRQ_STATUS, 32'h5, "IRQ_STATUS after clearing bit 1");
     write_reg(REG_ERR_LOG, 32'h1);
     expect_reg(REG_ERR_LOG, 32'h0, "ERR_LOG 0 VALID after clearing");
-    write_reg(REG_IRQ_STATUS, 32'hFF);
+    write_reg(REG_IRQ_STATUS, 32'h3FF);
     write_reg(REG_IRQ_ENABLE, 32'h0);
 
     // counters against the trace, after clearing them
