@@ -100,7 +100,7 @@ DV_RANDOM_START := random_mix reset_traffic
 DV_OPTION_TESTS := smoke random_mix fetching_ops posted_ops request_errors issue_distance_fp reset_traffic \
   registers target_accuracy
 
-DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128
+DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128 no_bi
 DV_BUILDS = $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),$(BUILD))
 DV_OUT := build/dv
 DV_KNOWN := dv/tests/known_issues.txt
