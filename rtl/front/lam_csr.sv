@@ -401,6 +401,9 @@ module lam_csr
   logic                       counter_slice;
   logic [COUNTER_INDEX_W-1:0] counter_index;
   logic                       counter_mapped;
+  logic                       log_valid_read;
+  logic [         HOST_W-1:0] log_host_read;
+  logic [         ADDR_W-1:0] log_addr_read;
 
   assign in_err_log = (apb_paddr >= REG_ERR_LOG) && (apb_paddr < ERR_LOG_END);
   assign in_counters = (apb_paddr >= REG_COUNTERS) && (apb_paddr < COUNTERS_END);
@@ -410,15 +413,30 @@ module lam_csr
   assign counter_index = apb_paddr[2+:COUNTER_INDEX_W];
   assign counter_mapped = in_counters && (32'(counter_index) < NUM_EVENTS);
 
+  // The class field has codes past the last class, so the record is picked
+  // by compare and not by index.
+  always_comb begin
+    log_valid_read = 1'b0;
+    log_host_read  = '0;
+    log_addr_read  = '0;
+    for (int cls = 0; cls < NUM_ERR_CLASSES; cls++) begin
+      if (log_class == LOG_CLASS_W'(cls)) begin
+        log_valid_read = log_valid_q[cls];
+        log_host_read  = log_host_q[cls];
+        log_addr_read  = log_addr_q[cls];
+      end
+    end
+  end
+
   always_comb begin
     reg_mapped = 1'b1;
     reg_rdata  = '0;
     if (in_err_log) begin
       unique case (log_word)
-        LOG_WORD_VALID:   reg_rdata[LOG_VALID_BIT] = log_valid_q[log_class];
-        LOG_WORD_HOST:    reg_rdata[HOST_W-1:0] = log_host_q[log_class];
-        LOG_WORD_ADDR_LO: reg_rdata = log_addr_q[log_class][ADDR_LOW_W-1:0];
-        LOG_WORD_ADDR_HI: reg_rdata[ADDR_HIGH_W-1:0] = log_addr_q[log_class][ADDR_W-1:ADDR_LOW_W];
+        LOG_WORD_VALID:   reg_rdata[LOG_VALID_BIT] = log_valid_read;
+        LOG_WORD_HOST:    reg_rdata[HOST_W-1:0] = log_host_read;
+        LOG_WORD_ADDR_LO: reg_rdata = log_addr_read[ADDR_LOW_W-1:0];
+        LOG_WORD_ADDR_HI: reg_rdata[ADDR_HIGH_W-1:0] = log_addr_read[ADDR_W-1:ADDR_LOW_W];
         default:          reg_rdata = '0;
       endcase
     end else if (counter_mapped) begin
@@ -464,8 +482,9 @@ module lam_csr
     bi_timeout_write = 1'b0;
     if (reg_write) begin
       if (in_err_log) begin
-        if (log_word == LOG_WORD_VALID) begin
-          log_clear[log_class] = apb_pwdata[LOG_VALID_BIT];
+        for (int cls = 0; cls < NUM_ERR_CLASSES; cls++) begin
+          log_clear[cls] = (log_word == LOG_WORD_VALID) && (log_class == LOG_CLASS_W'(cls))
+              && apb_pwdata[LOG_VALID_BIT];
         end
       end else if (counter_mapped) begin
         for (int index = 0; index < NUM_EVENTS; index++) begin
