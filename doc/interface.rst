@@ -1142,7 +1142,7 @@ low), and a read returns the value in that cycle.
      - BUILD
      - RO
      - [0] LAM_COMBINE, [1] LAM_HALF, [2] LAM_ECC, [3] LAM_CAS128,
-       [31:16] cache lines per slice (256 or 64)
+       [4] LAM_BI, [31:16] cache lines per slice (256 or 64)
    * - 0x0008
      - STATUS
      - RO
@@ -1151,11 +1151,11 @@ low), and a read returns the value in that cycle.
    * - 0x0010
      - IRQ_STATUS
      - W1C
-     - [7:0] bit c set by every error of class c from either slice
+     - [9:0] bit c set by every error of class c from either slice
    * - 0x0014
      - IRQ_ENABLE
      - RW
-     - [7:0] enable per class
+     - [9:0] enable per class. Bits 8 and 9 read 0 without LAM_BI
    * - 0x0018
      - FFLAGS0
      - W1C
@@ -1165,6 +1165,16 @@ low), and a read returns the value in that cycle.
      - FFLAGS1
      - W1C
      - As FFLAGS0, for slice 1
+   * - 0x0020
+     - BI_TIMEOUT
+     - RW
+     - [15:0] cycles a BI may wait for its BI_ACK, reset value 1024. A
+       value of 0 acts as 1
+   * - 0x0024
+     - BI_UNRESP
+     - W1C
+     - [7:0] bit h set when a BI to host h times out in either slice. A
+       timeout in the cycle of a clear leaves the bit set
    * - 0x0100 + 16c
      - ERR_LOG c
      - RW, RO
@@ -1191,7 +1201,12 @@ c    Class               Reported for
 5    ``ERR_WRITEBACK``   Writeback attempt with SLVERR or DECERR
 6    ``ERR_ECC_CORR``    Single-bit cache ECC error
 7    ``ERR_ECC_UNCORR``  Double-bit cache ECC error
+8    ``ERR_BI_TIMEOUT``  BI not answered within BI_TIMEOUT cycles
+9    ``ERR_BI_STRAY``    BI_ACK that names no pending BI of its host
 ===  ==================  ================================================
+
+Without LAM_BI, BI_TIMEOUT, BI_UNRESP, classes 8 and 9 and counters 17 to
+21 read 0 and ignore writes, and their offsets stay mapped.
 
 Each ERR_LOG record keeps the first error of its class since it was last
 cleared. A slice reports at most one error of each class per cycle. If both
@@ -1210,13 +1225,14 @@ Offset       Access  Word            Contents
 +0xC         RO      ADDR_HI         [19:0] addr[51:32]
 ===========  ======  ==============  =====================================
 
-For request errors the address is the request's full PA. For memory and ECC
-errors it is the line address << 6. The host is the requester's for classes 0
-to 4, and not specified for classes 5 to 7.
+For request errors the address is the request's full PA. For memory, ECC and
+BI timeout errors it is the line address << 6, and for a stray BI_ACK it is
+0. The host is the requester's for classes 0 to 4, the BI's or BI_ACK's for
+classes 8 and 9, and not specified for classes 5 to 7.
 
-Each slice has 17 counters, one per field of ``lam_slice_evt_t`` in
-declaration order, at 4-byte steps from 0x200 + 0x80s. Offsets 0x244 to
-0x27F and 0x2C4 to 0x2FF are unmapped. A counter is 32 bits, wraps, and is
+Each slice has 22 counters, one per field of ``lam_slice_evt_t`` in
+declaration order, at 4-byte steps from 0x200 + 0x80s. Offsets 0x1A0 to
+0x1FF, 0x258 to 0x27F and 0x2D8 to 0x2FF are unmapped. A counter is 32 bits, wraps, and is
 set by a write. A read whose setup cycle is four or more cycles after the
 block became idle (see Terms) sees every event.
 
@@ -1248,6 +1264,11 @@ i    Counter              Counts
 15   ``writeback_err``    Writeback attempts with SLVERR or DECERR, first
                           attempts and reissues
 16   ``contained``        Entries into containment (0 or 1)
+17   ``bi_sent``          BIs taken by the host ports
+18   ``bi_timeout``       Pending BIs ended by their timeout
+19   ``bi_stray``         BI_ACKs that matched no pending BI
+20   ``recall``           Snoop filter recalls started
+21   ``grant_refused``    READ_S answered with the grant bit clear
 ===  ===================  ==============================================
 
 Events and errors reach the registers a fixed number of cycles after the
@@ -1332,8 +1353,11 @@ effect, in these steps:
    notes every request it has taken in, of any extent and any host, whose own
    trace record (``TR_OP``, or ``TR_FLUSH`` for a FLUSH half) has not yet
    appeared.
-#. When all of those records have appeared, both RAM copies are written and
-   the access completes.
+#. When all of those records have appeared, and the write clears host bits
+   of the extent's mask, each slice recalls the removed hosts' copies of
+   lines in the extent (with LAM_BI only).
+#. When both slices have ended that walk, or none was needed, both RAM
+   copies are written and the access completes.
 
 The write does not wait for responses to be taken by the hosts, nor for the
 write response of a WRITE miss, whose record comes with its data. It does
