@@ -410,10 +410,10 @@ module lam_hport
   end
 
   // BACK-INVALIDATION
-  logic          bi_valid_q;
-  lam_bi_t       bi_q;
-  logic          bi_ack_valid_q;
-  lam_bi_id_t    bi_ack_q;
+  logic       bi_valid_q;
+  lam_bi_t    bi_q;
+  logic       bi_ack_valid_q;
+  lam_bi_id_t bi_ack_q;
 
   if (LAM_BI) begin : gen_bi
     // BI_ACK is taken from the first cycle after reset, and BIs are loaded
