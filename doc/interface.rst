@@ -1598,7 +1598,7 @@ low), and a read returns the value in that cycle.
    * - 0x0014
      - IRQ_ENABLE
      - RW
-     - [9:0] enable per class
+     - [9:0] enable per class. Bits 8 and 9 read 0 without LAM_BI
    * - 0x0018
      - FFLAGS0
      - W1C
@@ -1645,6 +1645,9 @@ c    Class               Reported for
 8    ``ERR_BI_TIMEOUT``  BI timed out
 9    ``ERR_BI_STRAY``    BI_ACK that names no pending BI
 ===  ==================  ================================================
+
+Without LAM_BI, BI_TIMEOUT, BI_UNRESP, classes 8 and 9 and counters 17 to
+21 read 0 and ignore writes, and their offsets stay mapped.
 
 Each ERR_LOG record keeps the first error of its class since it was last
 cleared. A slice reports at most one error of each class per cycle. If both
@@ -1716,13 +1719,10 @@ i    Counter              Counts
 15   ``writeback_err``    Writeback attempts with SLVERR or DECERR, first
                           attempts and reissues
 16   ``contained``        Entries into containment (0 or 1)
-17   ``bi_sent``          BIs the slice sent toward the host ports. With
-                          no host marked, this is the number of BIs with
-                          ``id.slice`` s first valid at the ports
-18   ``bi_timeout``       Cycles in which one or more BIs of the slice
-                          timed out
-19   ``bi_stray``         Cycles in which one or more stray BI_ACKs
-                          reached the slice
+17   ``bi_sent``          BIs taken by the host ports
+18   ``bi_timeout``       BIs ended by their timeout, one for each host of
+                          a request that had not answered
+19   ``bi_stray``         Stray BI_ACKs
 20   ``recall``           Recalls started, by reservations and extent
                           walks
 21   ``grant_refused``    ``TR_OP`` records of READ_S with no intake
