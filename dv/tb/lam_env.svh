@@ -5,6 +5,7 @@ class lam_env;
   lam_axi_mem mem;
   lam_apb_bfm apb;
   lam_scoreboard sb;
+  lam_bi_copies copies;
 
   longint unsigned cycle;
   bit in_reset;
@@ -22,15 +23,17 @@ class lam_env;
                bit ecc, bit cas128, int unsigned image_seed);
     this.ctl = ctl;
     sb = new(combine, half, ecc, cas128);
+    copies = new(sb);
     mem = new(axi_vif, sb, image_seed);
     apb = new(apb_vif);
-    foreach (hosts[h]) hosts[h] = new(h, host_vif[h], sb);
+    foreach (hosts[h]) hosts[h] = new(h, host_vif[h], sb, copies);
 
     // rst_n starts high, so that the first reset is a real falling edge
     // after time 0 and cannot be missed by the engine's processes
     ctl.rst_n = 1'b1;
     in_reset = 1'b1;
     sb.reset();
+    copies.reset();
   endfunction
 
   // ONE CLOCK EDGE
@@ -49,7 +52,9 @@ class lam_env;
       return;
     end
     foreach (ctl.trace_valid[s]) begin
-      if (ctl.trace_valid[s]) sb.trace(s, ctl.trace[s], cycle);
+      if (!ctl.trace_valid[s]) continue;
+      copies.trace(s, ctl.trace[s], cycle);
+      sb.trace(s, ctl.trace[s], cycle);
     end
     foreach (hosts[h]) hosts[h].sample(cycle);
     mem.sample(cycle);
@@ -58,8 +63,12 @@ class lam_env;
       lam_extent_t value = port.pwdata[$bits(lam_extent_t)-1:0];
       extents[extent] = value;
       sb.extent_write(extent, value, cycle);
+      copies.extent_write(extent, value, cycle);
     end
+    if (port.psel && port.penable && port.pready && port.pwrite && !port.pslverr && port.paddr == REG_BI_TIMEOUT)
+      copies.bi_timeout = port.pwdata[BI_TIMEOUT_W-1:0] == 0 ? 1 : port.pwdata[BI_TIMEOUT_W-1:0];
     sb.step(cycle);
+    copies.step(cycle);
   endfunction
 
   function void drive();
@@ -84,6 +93,7 @@ class lam_env;
     mem.reset();
     apb.reset();
     sb.reset();
+    copies.reset();
     extents.delete();
     foreach (mem.image_data[line]) lam_model_mem_write(line, mem.image_data[line], mem.image_poison[line]);
     repeat (cycles) @(posedge ctl.clk);
@@ -180,6 +190,7 @@ class lam_env;
       wait_quiet();
       sb.final_check();
     end
+    copies.final_check();
     // a poisoned line has no defined data, and 2 marks a line whose last
     // writeback failed twice, so that memory holds an unknown older value
     foreach (mem.image_data[line]) begin
@@ -192,6 +203,7 @@ class lam_env;
         sb.fail($sformatf("line 0x%0h: memory at the end differs from the model in %s", line,
                           poison != int'(mem.image_poison[line]) ? "poison" : "data"));
     end
+    copies.report();
     $display("end: %0d requests checked, %0d records, %0d memory reads (%0d failed), %0d writes (%0d failed), %0d lines compared",
              sb.checked, sb.all_records[0] + sb.all_records[1], mem.reads_done[0] + mem.reads_done[1],
              mem.reads_failed, mem.writes_done[0] + mem.writes_done[1], mem.writes_failed, count);

@@ -4,11 +4,30 @@ class lam_host_agent;
     lam_host_req_t req;
     int unsigned   gap;     // idle cycles before the request is presented
     bit            auto_tag;
+    bit            cached;  // READ_S served from the copy, EVICT dropped when no copy is held
   } item_t;
+
+  // A READ_S from its presentation until its response. Its response is kept
+  // only if no BI for its line arrived and no EVICT of its line was sent in
+  // that time.
+  typedef struct {
+    logic [TAG_W-1:0] tag;
+    line_t            line;
+    bit               spoiled;
+    bit               accepted;
+  } shared_read_t;
+
+  typedef struct {
+    lam_bi_id_t      id;
+    line_t           line;
+    longint unsigned due;
+    bit              stray;
+  } bi_answer_t;
 
   int unsigned host;
   virtual lam_host_if vif;
   lam_scoreboard sb;
+  lam_bi_copies copies;
 
   item_t queue[$];
   int unsigned gap_count;
@@ -18,7 +37,41 @@ class lam_host_agent;
   int unsigned rsp_ready_permille = 1000;
   bit rsp_stopped;
 
+  // BI CHANNEL BEHAVIOUR
+  int unsigned bi_ready_permille = 1000;
+  bit bi_stopped;  // stops taking BIs
+  int unsigned ack_delay_min = 1;
+  int unsigned ack_delay_max = 8;
+  int unsigned late_acks;  // the next BIs taken are answered after late_delay
+  int unsigned late_delay = 2000;
+  bit ack_never;  // BIs taken are never answered
+
+  // HOST CACHE
+  // silent drops and EVICTs of random copies, and reads of random copies,
+  // per thousand cycles
+  int unsigned drop_permille;
+  int unsigned evict_permille;
+  int unsigned cache_read_permille;
+  lam_bi_copy_t cache[line_t];
+  shared_read_t shared_reads[$];
+
+  // BI CHANNEL STATE
+  bi_answer_t answers[$];  // taken BIs and stray answers, by due cycle
+  bit answering;
+  bi_answer_t answer_now;
+  bit bi_was_waiting;
+  lam_bi_t bi_waiting;
+  longint unsigned bis_taken;
+  longint unsigned acks_sent;
+  longint unsigned bis_unanswered;
+  longint unsigned evicts_sent;
+  longint unsigned drops;
+  longint unsigned kept;
+  longint unsigned used_once;
+  longint unsigned cache_reads;
+
   // PORT STATE SEEN AT THE LAST EDGE
+  longint unsigned cycle;
   bit presenting;
   longint unsigned present_cycle;
   longint unsigned accepted;
@@ -27,31 +80,92 @@ class lam_host_agent;
   longint unsigned first_ready_cycle;  // first rise since reset
   bit was_ready;
   bit taken;  // request accepted at the last edge
+  bit ack_taken;  // BI_ACK transferred at the last edge
 
-  function new(int unsigned host, virtual lam_host_if vif, lam_scoreboard sb);
+  function new(int unsigned host, virtual lam_host_if vif, lam_scoreboard sb, lam_bi_copies copies);
     this.host = host;
     this.vif  = vif;
     this.sb   = sb;
+    this.copies = copies;
     vif.req_valid = 1'b0;
     vif.req = '0;
     vif.rsp_ready = 1'b0;
+    vif.bi_ready = 1'b0;
+    vif.bi_ack_valid = 1'b0;
+    vif.bi_ack = '0;
   endfunction
 
   // STIMULUS
-  function void push(lam_host_req_t req, int unsigned gap = 0, bit auto_tag = 1'b1);
+  function void push(lam_host_req_t req, int unsigned gap = 0, bit auto_tag = 1'b1, bit cached = 1'b0);
     item_t item;
     item.req = req;
     item.gap = gap;
     item.auto_tag = auto_tag;
+    item.cached = cached;
     queue.push_back(item);
   endfunction
 
+  // A BI_ACK that answers no BI of this host, sent after the delay.
+  function void push_stray_ack(lam_bi_id_t id, int unsigned delay = 0);
+    bi_answer_t answer;
+    answer.id = id;
+    answer.line = '0;
+    answer.due = cycle + delay;
+    answer.stray = 1'b1;
+    add_answer(answer);
+  endfunction
+
   function bit idle();
-    return queue.size() == 0 && !vif.req_valid;
+    foreach (answers[i]) begin
+      if (!answers[i].stray && ack_never) continue;
+      return 1'b0;
+    end
+    return queue.size() == 0 && !vif.req_valid && !answering;
+  endfunction
+
+  function bit holds(line_t line);
+    return cache.exists(line);
+  endfunction
+
+  // The host reads its copy, which the checker compares with the line's value.
+  function bit read_cache(line_t line);
+    if (!cache.exists(line)) return 1'b0;
+    cache_reads++;
+    copies.cache_read(host, line, cache[line], cycle);
+    return 1'b1;
+  endfunction
+
+  function void drop(line_t line, string why);
+    if (!cache.exists(line)) return;
+    cache.delete(line);
+    copies.dropped(host, line, why, cycle);
+  endfunction
+
+  // The copies go, and each READ_S outstanding is used once.
+  function void drop_all(string why);
+    line_t lines[$];
+    foreach (cache[line]) lines.push_back(line);
+    foreach (lines[i]) drop(lines[i], why);
+    foreach (shared_reads[i]) shared_reads[i].spoiled = 1'b1;
+  endfunction
+
+  function void spoil(line_t line);
+    foreach (shared_reads[i]) begin
+      if (shared_reads[i].line == line) shared_reads[i].spoiled = 1'b1;
+    end
+  endfunction
+
+  function void add_answer(bi_answer_t answer);
+    int i = 0;
+    while (i < answers.size() && answers[i].due <= answer.due) i++;
+    answers.insert(i, answer);
   endfunction
 
   // SAMPLE AT THE CLOCK EDGE
+  // BIs are taken before responses, so that a BI and a READ_S response of
+  // its line at one edge leave the response used once.
   function void sample(longint unsigned cycle);
+    this.cycle = cycle;
     if (vif.req_ready && !was_ready) first_ready_cycle = cycle;
     was_ready |= vif.req_ready;
 
@@ -60,17 +174,112 @@ class lam_host_agent;
       if (first_accept_cycle == 0) first_accept_cycle = cycle;
       accepted++;
       last_accept_cycle = cycle;
+      if (vif.req.op == OP_READ_S) begin
+        foreach (shared_reads[i]) begin
+          if (!shared_reads[i].accepted && shared_reads[i].tag == vif.req.tag) begin
+            shared_reads[i].accepted = 1'b1;
+            break;
+          end
+        end
+      end
       sb.accept(host, vif.req, cycle);
     end
+
+    sample_bi();
 
     if (vif.rsp_valid && !presenting) begin
       presenting = 1'b1;
       present_cycle = cycle;
     end
     if (vif.rsp_valid && vif.rsp_ready) begin
+      lam_txn txn = find_txn(vif.rsp.tag);
+      if (txn != null && txn.req.op == OP_READ_S) shared_response(txn, vif.rsp);
       sb.response(host, vif.rsp, present_cycle, cycle);
       presenting = 1'b0;
     end
+
+    if (drop_permille > 0 && cache.size() > 0 && $urandom_range(999) < drop_permille) drop(random_copy(), "silent drop");
+    if (cache_read_permille > 0 && cache.size() > 0 && $urandom_range(999) < cache_read_permille)
+      void'(read_cache(random_copy()));
+  endfunction
+
+  function void sample_bi();
+    if (vif.bi_valid && vif.bi_ready) begin
+      bi_answer_t answer;
+      bis_taken++;
+      copies.bi_taken(host, vif.bi, cycle);
+      drop(vif.bi.line, "BI");
+      spoil(vif.bi.line);
+      answer.id = vif.bi.id;
+      answer.line = vif.bi.line;
+      answer.stray = 1'b0;
+      if (ack_never) begin
+        answer.due = '1;
+        bis_unanswered++;
+      end else if (late_acks > 0) begin
+        late_acks--;
+        answer.due = cycle + late_delay;
+      end else begin
+        answer.due = cycle + $urandom_range(ack_delay_max, ack_delay_min);
+      end
+      if (!ack_never) add_answer(answer);
+    end
+    if (bi_was_waiting && !(vif.bi_valid && vif.bi == bi_waiting))
+      copies.fail_host(host, $sformatf("BI of line 0x%0h withdrawn or changed before it was taken", bi_waiting.line));
+    bi_was_waiting = vif.bi_valid && !vif.bi_ready;
+    bi_waiting = vif.bi;
+
+    ack_taken = vif.bi_ack_valid && vif.bi_ack_ready;
+    if (ack_taken) begin
+      acks_sent++;
+      copies.ack_sent(host, answer_now.id, answer_now.line, answer_now.stray, cycle);
+      answering = 1'b0;
+    end
+  endfunction
+
+  function lam_txn find_txn(logic [TAG_W-1:0] tag);
+    for (int i = 0; i < sb.outstanding[host].size(); i++) begin
+      if (!sb.outstanding[host][i].responded && sb.outstanding[host][i].req.tag == tag) return sb.outstanding[host][i];
+    end
+    return null;
+  endfunction
+
+  function void shared_response(lam_txn txn, lam_host_rsp_t rsp);
+    shared_read_t read;
+    bit found;
+    line_t line = line_of(txn.req.addr);
+    foreach (shared_reads[i]) begin
+      if (shared_reads[i].tag == rsp.tag && shared_reads[i].accepted) begin
+        read = shared_reads[i];
+        shared_reads.delete(i);
+        found = 1'b1;
+        break;
+      end
+    end
+    if (!found) return;
+    if (rsp.status == ST_OK && rsp.grant && !read.spoiled && !cache.exists(line)) begin
+      lam_bi_copy_t copy;
+      copy.data = rsp.data;
+      copy.poison = rsp.poison;
+      copy.tag = rsp.tag;
+      copy.cycle = cycle;
+      copy.txn = txn;
+      cache[line] = copy;
+      kept++;
+      copies.kept(host, line, copy, cycle);
+    end else begin
+      used_once++;
+      copies.used_once(host, line, txn, rsp, read.spoiled, cycle);
+    end
+  endfunction
+
+  function line_t random_copy();
+    int unsigned pick = $urandom_range(cache.size() - 1);
+    foreach (cache[line]) begin
+      if (pick == 0) return line;
+      pick--;
+    end
+    return '0;
   endfunction
 
   // DRIVE BETWEEN EDGES
@@ -82,23 +291,71 @@ class lam_host_agent;
       if (gap_count > 0 || queue.size() == 0) begin
         if (gap_count > 0) gap_count--;
         vif.req_valid = 1'b0;
+        if (gap_count == 0 && queue.size() == 0 && evict_permille > 0 && cache.size() > 0
+            && $urandom_range(999) < evict_permille) begin
+          lam_host_req_t req = '0;
+          req.op = OP_EVICT;
+          req.addr = ADDR_W'({random_copy(), 6'b0});
+          item.req = req;
+          item.auto_tag = 1'b1;
+          present(item);
+        end
       end else if (queue[0].gap > 0) begin
         gap_count = queue[0].gap - 1;
         queue[0].gap = 0;
         vif.req_valid = 1'b0;
       end else begin
         item = queue.pop_front();
-        if (item.auto_tag) begin
-          item.req.tag = next_tag;
-          next_tag++;
-        end
-        vif.req_valid = 1'b1;
-        vif.req = item.req;
+        present(item);
       end
     end
 
     if (rsp_stopped) vif.rsp_ready = 1'b0;
     else vif.rsp_ready = ($urandom_range(999) < rsp_ready_permille);
+
+    if (bi_stopped) vif.bi_ready = 1'b0;
+    else vif.bi_ready = ($urandom_range(999) < bi_ready_permille);
+
+    if (!answering && answers.size() > 0 && answers[0].due <= cycle) begin
+      answer_now = answers.pop_front();
+      answering = 1'b1;
+    end
+    vif.bi_ack_valid = answering;
+    vif.bi_ack.id = answering ? answer_now.id : '0;
+  endfunction
+
+  // A READ_S counts as outstanding from here for its BIs, and an EVICT drops
+  // the copy here.
+  function void present(item_t item);
+    line_t line = line_of(item.req.addr);
+    if (item.cached && item.req.op == OP_READ_S && cache.exists(line)) begin
+      void'(read_cache(line));
+      vif.req_valid = 1'b0;
+      return;
+    end
+    if (item.cached && item.req.op == OP_EVICT && !cache.exists(line)) begin
+      vif.req_valid = 1'b0;
+      return;
+    end
+    if (item.auto_tag) begin
+      item.req.tag = next_tag;
+      next_tag++;
+    end
+    if (item.req.op == OP_READ_S) begin
+      shared_read_t read;
+      read.tag = item.req.tag;
+      read.line = line;
+      read.spoiled = 1'b0;
+      read.accepted = 1'b0;
+      shared_reads.push_back(read);
+    end
+    if (item.req.op == OP_EVICT) begin
+      evicts_sent++;
+      drop(line, "EVICT");
+      spoil(line);
+    end
+    vif.req_valid = 1'b1;
+    vif.req = item.req;
   endfunction
 
   // RESET WITH THE ENGINE
@@ -109,8 +366,16 @@ class lam_host_agent;
     gap_count = 0;
     presenting = 1'b0;
     taken = 1'b0;
+    drop_all("reset");
+    shared_reads.delete();
+    answers.delete();
+    answering = 1'b0;
+    ack_taken = 1'b0;
+    bi_was_waiting = 1'b0;
     vif.req_valid = 1'b0;
     vif.rsp_ready = 1'b0;
+    vif.bi_ready = 1'b0;
+    vif.bi_ack_valid = 1'b0;
   endfunction
 
 endclass

@@ -10,6 +10,14 @@ interface lam_host_if (
   logic          rsp_valid;
   logic          rsp_ready;
   lam_host_rsp_t rsp;
+
+  // BACK-INVALIDATION
+  logic          bi_valid;
+  logic          bi_ready;
+  lam_bi_t       bi;
+  logic          bi_ack_valid;
+  logic          bi_ack_ready;
+  lam_bi_ack_t   bi_ack;
 endinterface
 
 // AXI4 MANAGER PORT

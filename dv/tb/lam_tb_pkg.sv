@@ -131,6 +131,7 @@ package lam_tb_pkg;
   typedef class lam_scoreboard;
 
   `include "lam_scoreboard.svh"
+  `include "lam_bi_copies.svh"
   `include "lam_host_agent.svh"
   `include "lam_axi_mem.svh"
   `include "lam_apb_bfm.svh"

@@ -22,6 +22,12 @@ module tb;
   logic          [ NUM_HOSTS-1:0] host_rsp_valid;
   logic          [ NUM_HOSTS-1:0] host_rsp_ready;
   lam_host_rsp_t [ NUM_HOSTS-1:0] host_rsp;
+  logic          [ NUM_HOSTS-1:0] bi_valid;
+  logic          [ NUM_HOSTS-1:0] bi_ready;
+  lam_bi_t       [ NUM_HOSTS-1:0] bi;
+  logic          [ NUM_HOSTS-1:0] bi_ack_valid;
+  logic          [ NUM_HOSTS-1:0] bi_ack_ready;
+  lam_bi_ack_t   [ NUM_HOSTS-1:0] bi_ack;
   logic          [NUM_SLICES-1:0] axi_awvalid;
   logic          [NUM_SLICES-1:0] axi_awready;
   lam_axi_ax_t   [NUM_SLICES-1:0] axi_aw;
@@ -48,6 +54,12 @@ module tb;
     assign host_port[h].rsp_valid = host_rsp_valid[h];
     assign host_port[h].rsp = host_rsp[h];
     assign host_rsp_ready[h] = host_port[h].rsp_ready;
+    assign host_port[h].bi_valid = bi_valid[h];
+    assign host_port[h].bi = bi[h];
+    assign bi_ready[h] = host_port[h].bi_ready;
+    assign bi_ack_valid[h] = host_port[h].bi_ack_valid;
+    assign bi_ack[h] = host_port[h].bi_ack;
+    assign host_port[h].bi_ack_ready = bi_ack_ready[h];
     initial host_vif[h] = host_port[h];
   end
 
@@ -80,6 +92,12 @@ module tb;
       .host_rsp_valid(host_rsp_valid),
       .host_rsp_ready(host_rsp_ready),
       .host_rsp      (host_rsp),
+      .bi_valid      (bi_valid),
+      .bi_ready      (bi_ready),
+      .bi            (bi),
+      .bi_ack_valid  (bi_ack_valid),
+      .bi_ack_ready  (bi_ack_ready),
+      .bi_ack        (bi_ack),
       .axi_awvalid   (axi_awvalid),
       .axi_awready   (axi_awready),
       .axi_aw        (axi_aw),

@@ -1,0 +1,336 @@
+typedef struct {
+  logic [DATA_W-1:0] data;
+  bit                poison;
+  logic [TAG_W-1:0]  tag;
+  longint unsigned   cycle;  // response taken
+  lam_txn            txn;    // its READ_S
+} lam_bi_copy_t;
+
+// A kept copy or a read of one, waiting for the reference model to reach it.
+class lam_bi_copy_check;
+  int unsigned host;
+  line_t line;
+  lam_bi_copy_t copy;
+  bit from_read;
+  longint unsigned cycle;
+endclass
+
+class lam_bi_copies;
+
+  lam_scoreboard sb;
+  longint unsigned cycle;
+  int unsigned errors;
+
+  // HOSTS THAT MAY BE MARKED
+  // A marked host may keep stale copies, so its copies are not checked. A
+  // host is counted as marked once a test sets it so, or once one of its BIs
+  // has gone unanswered for TimeoutMargin cycles less than the timeout,
+  // because the timeout starts when the BI is queued, which the port does
+  // not show.
+  localparam int unsigned TimeoutMargin = 64;
+  int unsigned bi_timeout = BI_TIMEOUT_RESET;
+  bit marked[NUM_HOSTS];
+  longint unsigned marked_cycle[NUM_HOSTS];
+
+  // COPIES HELD, BY LINE
+  logic [NUM_HOSTS-1:0] holders[line_t];
+  lam_bi_copy_t held[NUM_HOSTS][line_t];
+
+  // CHANGES SEEN ON THE TRACE
+  // Each TR_OP record of an operation that changes its line counts one.
+  // A READ_S record notes the count, and a copy kept from its response must
+  // find it unchanged.
+  longint unsigned changes[line_t];
+  typedef struct {
+    longint unsigned changes;
+    longint unsigned cycle;
+    bit grant;
+  } lam_shared_record_t;
+  lam_shared_record_t shared_records[logic [HOST_W+TAG_W-1:0]][$];
+
+  // EXTENT UPDATES THAT REMOVED A HOST
+  longint unsigned revoked[int unsigned][NUM_HOSTS];
+  lam_extent_t extents[int unsigned];
+
+  // PENDING BIS PER HOST, TAKEN AND NOT ANSWERED
+  typedef struct {
+    lam_bi_t bi;
+    longint unsigned cycle;
+  } lam_bi_pending_t;
+  lam_bi_pending_t pending[NUM_HOSTS][$];
+
+  lam_bi_copy_check waiting[$];
+
+  // COUNTS
+  longint unsigned bis[NUM_HOSTS];
+  longint unsigned acks[NUM_HOSTS];
+  longint unsigned stray_acks[NUM_HOSTS];
+  longint unsigned kept_copies;
+  longint unsigned used_once_copies;
+  longint unsigned granted;
+  longint unsigned refused;
+  longint unsigned copies_compared;
+  longint unsigned reads_compared;
+  longint unsigned change_records;
+  longint unsigned bi_latency_max;
+
+  function new(lam_scoreboard sb);
+    this.sb = sb;
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    sb.fail({"copies: ", message});
+  endfunction
+
+  function void fail_host(int unsigned host, string message);
+    fail($sformatf("host %0d: %s", host, message));
+  endfunction
+
+  function void mark(int unsigned host, string why = "set by the test");
+    if (marked[host]) return;
+    marked[host] = 1'b1;
+    marked_cycle[host] = cycle;
+    $display("[%0d] copies: host %0d counted as marked (%s), its copies are no longer checked", cycle, host, why);
+  endfunction
+
+  // After a software reset of the host and the clearing of its mark.
+  function void unmark(int unsigned host);
+    marked[host] = 1'b0;
+  endfunction
+
+  function bit checked_host(int unsigned host);
+    return !marked[host];
+  endfunction
+
+  // TRACE
+  function void trace(int slice, lam_trace_t rec, longint unsigned cycle);
+    this.cycle = cycle;
+    if (rec.kind != TR_OP || sb.status_is_error(rec.status)) return;
+    if (rec.op == OP_READ_S) begin
+      lam_shared_record_t record;
+      record.changes = changes.exists(rec.line) ? changes[rec.line] : 0;
+      record.cycle = cycle;
+      record.grant = rec.grant;
+      shared_records[{rec.host, rec.tag}].push_back(record);
+      if (rec.grant) granted++;
+      else refused++;
+      return;
+    end
+    if (!changes_line(rec.op)) return;
+    change_records++;
+    changes[rec.line] = changes.exists(rec.line) ? changes[rec.line] + 1 : 1;
+    if (!holders.exists(rec.line)) return;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (holders[rec.line][h] && checked_host(h))
+        fail($sformatf("host %0d holds line 0x%0h (kept at %0d) at the %s record of host %0d tag %0d", h, rec.line,
+                       held[h][rec.line].cycle, rec.op.name(), rec.host, rec.tag));
+    end
+  endfunction
+
+  // A write that removes hosts from an extent completes only after their
+  // copies of its lines are gone.
+  function void extent_write(int unsigned extent, lam_extent_t value, longint unsigned cycle);
+    lam_extent_t old;
+    line_t line;
+    this.cycle = cycle;
+    old.host_mask = '0;
+    old.atomics_en = 1'b0;
+    if (extents.exists(extent)) old = extents[extent];
+    extents[extent] = value;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (!old.host_mask[h] || value.host_mask[h]) continue;
+      revoked[extent][h] = cycle;
+      if (!checked_host(h) || held[h].size() == 0) continue;
+      void'(held[h].first(line));
+      do begin
+        if (extent_of_line(line) == extent)
+          fail($sformatf("host %0d still holds line 0x%0h when the write removing it from extent %0d completes", h,
+                         line, extent));
+      end while (held[h].next(line));
+    end
+  endfunction
+
+  // HOST EVENTS
+  function void kept(int unsigned host, line_t line, lam_bi_copy_t copy, longint unsigned cycle);
+    lam_shared_record_t record;
+    logic [HOST_W+TAG_W-1:0] key = {HOST_W'(host), copy.tag};
+    lam_bi_copy_check check;
+    this.cycle = cycle;
+    kept_copies++;
+    if (!holders.exists(line)) holders[line] = '0;
+    holders[line][host] = 1'b1;
+    held[host][line] = copy;
+
+    if (!shared_records.exists(key) || shared_records[key].size() == 0) begin
+      fail_host(host, $sformatf("copy of line 0x%0h kept from a READ_S with no trace record", line));
+      return;
+    end
+    record = shared_records[key].pop_front();
+    if (!record.grant) fail_host(host, $sformatf("READ_S of line 0x%0h answered with grant, its record has none", line));
+    if (checked_host(host)) begin
+      longint unsigned now_changes = changes.exists(line) ? changes[line] : 0;
+      if (now_changes != record.changes)
+        fail_host(host, $sformatf("kept line 0x%0h, changed %0d times between its READ_S record at %0d and the response",
+                                  line, now_changes - record.changes, record.cycle));
+      if (extent_removed(host, line, record.cycle))
+        fail_host(host, $sformatf("kept line 0x%0h after an extent write removed the host", line));
+    end
+
+    check = new();
+    check.host = host;
+    check.line = line;
+    check.copy = copy;
+    check.cycle = cycle;
+    waiting.push_back(check);
+  endfunction
+
+  function bit extent_removed(int unsigned host, line_t line, longint unsigned after);
+    int unsigned extent = extent_of_line(line);
+    return revoked.exists(extent) && revoked[extent][host] > after;
+  endfunction
+
+  function void used_once(int unsigned host, line_t line, lam_txn txn, lam_host_rsp_t rsp, bit spoiled,
+                          longint unsigned cycle);
+    logic [HOST_W+TAG_W-1:0] key = {HOST_W'(host), rsp.tag};
+    this.cycle = cycle;
+    used_once_copies++;
+    if (shared_records.exists(key) && shared_records[key].size() > 0) begin
+      lam_shared_record_t record = shared_records[key].pop_front();
+      if (rsp.status == ST_OK && record.grant != rsp.grant)
+        fail_host(host, $sformatf("READ_S of line 0x%0h answered with grant %b, its record has %b", line, rsp.grant,
+                                  record.grant));
+    end
+  endfunction
+
+  function void dropped(int unsigned host, line_t line, string why, longint unsigned cycle);
+    this.cycle = cycle;
+    if (holders.exists(line)) begin
+      holders[line][host] = 1'b0;
+      if (holders[line] == '0) holders.delete(line);
+    end
+    held[host].delete(line);
+  endfunction
+
+  function void cache_read(int unsigned host, line_t line, lam_bi_copy_t copy, longint unsigned cycle);
+    lam_bi_copy_check check = new();
+    check.host = host;
+    check.line = line;
+    check.copy = copy;
+    check.from_read = 1'b1;
+    check.cycle = cycle;
+    waiting.push_back(check);
+  endfunction
+
+  // BI CHANNEL
+  function void bi_taken(int unsigned host, lam_bi_t bi, longint unsigned cycle);
+    lam_bi_pending_t entry;
+    this.cycle = cycle;
+    bis[host]++;
+    if (bi.id.slice != bi.line[0])
+      fail_host(host, $sformatf("BI of line 0x%0h names slice %0d", bi.line, bi.id.slice));
+    if (!bi.id.recall && bi.id.index >= LOCK_ENTRIES)
+      fail_host(host, $sformatf("BI of line 0x%0h from lock entry %0d", bi.line, bi.id.index));
+    if (bi.id.recall && bi.id.index >= RECALL_SLOTS)
+      fail_host(host, $sformatf("BI of line 0x%0h from recall slot %0d", bi.line, bi.id.index));
+    entry.bi = bi;
+    entry.cycle = cycle;
+    pending[host].push_back(entry);
+  endfunction
+
+  function void ack_sent(int unsigned host, lam_bi_id_t id, line_t line, bit stray, longint unsigned cycle);
+    this.cycle = cycle;
+    if (stray) begin
+      stray_acks[host]++;
+      return;
+    end
+    acks[host]++;
+    for (int i = 0; i < pending[host].size(); i++) begin
+      if (pending[host][i].bi.id == id && pending[host][i].bi.line == line) begin
+        if (cycle - pending[host][i].cycle > bi_latency_max) bi_latency_max = cycle - pending[host][i].cycle;
+        pending[host].delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // EVERY EDGE
+  function void step(longint unsigned cycle);
+    this.cycle = cycle;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (marked[h] || pending[h].size() == 0) continue;
+      if (cycle - pending[h][0].cycle + TimeoutMargin >= bi_timeout)
+        mark(h, $sformatf("BI of line 0x%0h unanswered for %0d cycles", pending[h][0].bi.line, cycle - pending[h][0].cycle));
+    end
+    for (int i = 0; i < waiting.size(); i++) begin
+      if (compare(waiting[i])) begin
+        waiting.delete(i);
+        i--;
+      end
+    end
+  endfunction
+
+  // A kept copy must equal the value the model gave its READ_S, and a read
+  // of a copy the line's value once the model has replayed every record
+  // seen so far on that line. Returns 0 while the model lags.
+  function bit compare(lam_bi_copy_check check);
+    if (!check.from_read) begin
+      lam_host_rsp_t expected;
+      if (!check.copy.txn.expected_valid) return 1'b0;
+      expected = check.copy.txn.expected;
+      copies_compared++;
+      if (check.copy.poison != expected.poison || (!expected.poison && check.copy.data !== expected.data))
+        fail_host(check.host, $sformatf("copy of line 0x%0h kept at %0d differs in %s from the line at its READ_S record",
+                                        check.line, check.cycle, check.copy.poison != expected.poison ? "poison" : "data"));
+      return 1'b1;
+    end
+    foreach (sb.replay[i]) begin
+      if (sb.replay[i].kind == EV_RECORD && sb.replay[i].rec.line == check.line) return 1'b0;
+    end
+    if (checked_host(check.host)) begin
+      logic [1023:0] data;
+      logic [31:0] touched;
+      int state = lam_model_line_state(check.line, data, touched);
+      bit poison = (state & 4) != 0;
+      reads_compared++;
+      if ((state & 8) != 0)
+        fail_host(check.host, $sformatf("read its copy of line 0x%0h while the line accumulates", check.line));
+      else if (poison != check.copy.poison || (!poison && data[DATA_W-1:0] !== check.copy.data))
+        fail_host(check.host, $sformatf("read its copy of line 0x%0h at %0d, which differs in %s from the line's value",
+                                        check.line, check.cycle, poison != check.copy.poison ? "poison" : "data"));
+    end
+    return 1'b1;
+  endfunction
+
+  // RESET
+  function void reset();
+    holders.delete();
+    foreach (held[h]) held[h].delete();
+    changes.delete();
+    shared_records.delete();
+    revoked.delete();
+    extents.delete();
+    foreach (pending[h]) pending[h].delete();
+    waiting.delete();
+    foreach (marked[h]) marked[h] = 1'b0;
+    bi_timeout = BI_TIMEOUT_RESET;
+  endfunction
+
+  function void final_check();
+    foreach (waiting[i])
+      fail_host(waiting[i].host, $sformatf("copy of line 0x%0h from %0d never compared with the model", waiting[i].line,
+                                           waiting[i].cycle));
+    waiting.delete();
+  endfunction
+
+  function void report();
+    string text = "";
+    for (int h = 0; h < NUM_HOSTS; h++) text = {text, $sformatf(" %0d/%0d", bis[h], acks[h])};
+    $display("copies: BIs/BI_ACKs per host%s, %0d stray BI_ACKs sent", text, stray_acks.sum());
+    $display("copies: %0d READ_S granted and %0d refused on the trace, %0d copies kept, %0d responses used once, %0d change records",
+             granted, refused, kept_copies, used_once_copies, change_records);
+    $display("copies: %0d kept copies and %0d cache reads compared with the model, longest BI answer %0d cycles",
+             copies_compared, reads_compared, bi_latency_max);
+  endfunction
+
+endclass
