@@ -91,7 +91,10 @@ DV_TESTS := \
   flush_failure_before_wait_early \
   flush_failure_reported_once_early \
   strided_read_misses \
-  host_queue_other_slice
+  host_queue_other_slice \
+  bi_recalling_line bi_late_ack bi_unresponsive_host bi_reserve_behind_write bi_self bi_set_pinned \
+  bi_host_late_never bi_stray_ack bi_extent_revoke bi_reset_recall bi_recall_write_wait bi_response_order \
+  bi_evict_outstanding bi_corner_cases
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,

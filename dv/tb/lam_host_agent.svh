@@ -36,6 +36,7 @@ class lam_host_agent;
   // RESPONSE CHANNEL BEHAVIOUR
   int unsigned rsp_ready_permille = 1000;
   bit rsp_stopped;
+  int rsp_credits = -1;  // responses still taken, no limit if negative
 
   // BI CHANNEL BEHAVIOUR
   int unsigned bi_ready_permille = 1000;
@@ -57,6 +58,11 @@ class lam_host_agent;
 
   // BI CHANNEL STATE
   bi_answer_t answers[$];  // taken BIs and stray answers, by due cycle
+  lam_bi_t bis_seen[$];
+  longint unsigned bi_cycles[$];
+  bi_answer_t acks_done[$];
+  longint unsigned ack_cycles[$];
+  longint unsigned withdrawn;  // BIs withdrawn from a marked host
   bit answering;
   bi_answer_t answer_now;
   bit bi_was_waiting;
@@ -196,6 +202,7 @@ class lam_host_agent;
       if (txn != null && txn.req.op == OP_READ_S) shared_response(txn, vif.rsp);
       sb.response(host, vif.rsp, present_cycle, cycle);
       presenting = 1'b0;
+      if (rsp_credits > 0) rsp_credits--;
     end
 
     if (drop_permille > 0 && cache.size() > 0 && $urandom_range(999) < drop_permille) drop(random_copy(), "silent drop");
@@ -207,6 +214,8 @@ class lam_host_agent;
     if (vif.bi_valid && vif.bi_ready) begin
       bi_answer_t answer;
       bis_taken++;
+      bis_seen.push_back(vif.bi);
+      bi_cycles.push_back(cycle);
       copies.bi_taken(host, vif.bi, cycle);
       drop(vif.bi.line, "BI");
       spoil(vif.bi.line);
@@ -224,14 +233,18 @@ class lam_host_agent;
       end
       if (!ack_never) add_answer(answer);
     end
-    if (bi_was_waiting && !(vif.bi_valid && vif.bi == bi_waiting))
-      copies.fail_host(host, $sformatf("BI of line 0x%0h withdrawn or changed before it was taken", bi_waiting.line));
+    if (bi_was_waiting && !(vif.bi_valid && vif.bi == bi_waiting)) begin
+      if (copies.marked[host]) withdrawn++;
+      else copies.fail_host(host, $sformatf("BI of line 0x%0h withdrawn or changed before it was taken", bi_waiting.line));
+    end
     bi_was_waiting = vif.bi_valid && !vif.bi_ready;
     bi_waiting = vif.bi;
 
     ack_taken = vif.bi_ack_valid && vif.bi_ack_ready;
     if (ack_taken) begin
       acks_sent++;
+      acks_done.push_back(answer_now);
+      ack_cycles.push_back(cycle);
       copies.ack_sent(host, answer_now.id, answer_now.line, answer_now.stray, cycle);
       answering = 1'b0;
     end
@@ -310,7 +323,7 @@ class lam_host_agent;
       end
     end
 
-    if (rsp_stopped) vif.rsp_ready = 1'b0;
+    if (rsp_stopped || rsp_credits == 0) vif.rsp_ready = 1'b0;
     else vif.rsp_ready = ($urandom_range(999) < rsp_ready_permille);
 
     if (bi_stopped) vif.bi_ready = 1'b0;
@@ -356,6 +369,12 @@ class lam_host_agent;
     end
     vif.req_valid = 1'b1;
     vif.req = item.req;
+  endfunction
+
+  // A software reset of the host alone. BI_ACKs already on their way still
+  // go out.
+  function void host_reset();
+    drop_all("host reset");
   endfunction
 
   // RESET WITH THE ENGINE

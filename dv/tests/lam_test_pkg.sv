@@ -20,6 +20,7 @@ package lam_test_pkg;
   `include "lam_tests_spec.svh"
   `include "lam_tests_flush_errors.svh"
   `include "lam_tests_strides.svh"
+  `include "lam_tests_bi.svh"
 
   function automatic lam_test create_test(string name);
     case (name)
@@ -85,6 +86,7 @@ package lam_test_pkg;
     if (t == null) t = create_spec_test(name);
     if (t == null) t = create_flush_error_test(name);
     if (t == null) t = create_stride_test(name);
+    if (t == null) t = create_bi_test(name);
     if (t == null && name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_early") begin
       t = create_test(name.substr(0, name.len() - 7));
       if (t != null) t.early_memory = 1'b1;
