@@ -24,9 +24,10 @@ class lam_bi_copies;
   // HOSTS THAT MAY BE MARKED
   // A marked host may keep stale copies, so its copies are not checked. A
   // host is counted as marked once a test sets it so, or once one of its BIs
-  // has gone unanswered for TimeoutMargin cycles less than the timeout,
-  // because the timeout starts when the BI is queued, which the port does
-  // not show.
+  // has gone unanswered, from its first cycle valid at the port, for
+  // TimeoutMargin cycles less than the timeout. The timeout starts when the
+  // BI is requested, which the port does not show, and a host that takes no
+  // BIs must be marked by its test.
   localparam int unsigned TimeoutMargin = 64;
   int unsigned bi_timeout = BI_TIMEOUT_RESET;
   bit marked[NUM_HOSTS];
@@ -55,9 +56,25 @@ class lam_bi_copies;
   // PENDING BIS PER HOST, TAKEN AND NOT ANSWERED
   typedef struct {
     lam_bi_t bi;
-    longint unsigned cycle;
+    longint unsigned shown;  // first valid at the port
+    longint unsigned cycle;  // taken
   } lam_bi_pending_t;
   lam_bi_pending_t pending[NUM_HOSTS][$];
+
+  // ANSWERED BIS NOT YET FOLLOWED BY A CHANGE RECORD OF THEIR LINE
+  // The next owner may send its BIs as soon as the slot before it issues,
+  // so a BI taken within RecordLead cycles of a record may belong to the
+  // next change. A change record follows its BI_ACKs by AckToRecord cycles
+  // or more.
+  localparam int unsigned RecordLead = 7;
+  localparam int unsigned AckToRecord = 10;
+  typedef struct {
+    int unsigned host;
+    bit recall;
+    longint unsigned taken;
+    longint unsigned answered;
+  } lam_bi_answered_t;
+  lam_bi_answered_t answered[line_t][$];
 
   lam_bi_copy_check waiting[$];
 
@@ -71,6 +88,7 @@ class lam_bi_copies;
   longint unsigned refused;
   longint unsigned copies_compared;
   longint unsigned reads_compared;
+  longint unsigned poisoned_reads;
   longint unsigned change_records;
   longint unsigned bi_latency_max;
 
@@ -94,9 +112,11 @@ class lam_bi_copies;
     $display("[%0d] copies: host %0d counted as marked (%s), its copies are no longer checked", cycle, host, why);
   endfunction
 
-  // After a software reset of the host and the clearing of its mark.
+  // After a software reset of the host, which forgets its BIs, and the
+  // clearing of its mark.
   function void unmark(int unsigned host);
     marked[host] = 1'b0;
+    pending[host].delete();
   endfunction
 
   function bit checked_host(int unsigned host);
@@ -120,11 +140,35 @@ class lam_bi_copies;
     if (!changes_line(rec.op)) return;
     change_records++;
     changes[rec.line] = changes.exists(rec.line) ? changes[rec.line] + 1 : 1;
+    check_answers(rec, cycle);
     if (!holders.exists(rec.line)) return;
     for (int h = 0; h < NUM_HOSTS; h++) begin
       if (holders[rec.line][h] && checked_host(h))
         fail($sformatf("host %0d holds line 0x%0h (kept at %0d) at the %s record of host %0d tag %0d", h, rec.line,
                        held[h][rec.line].cycle, rec.op.name(), rec.host, rec.tag));
+    end
+  endfunction
+
+  // Every BI for the line taken well before a change record must have been
+  // answered, or its host marked, and its answer must lead the record.
+  function void check_answers(lam_trace_t rec, longint unsigned cycle);
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (!checked_host(h)) continue;
+      for (int i = 0; i < pending[h].size(); i++) begin
+        if (pending[h][i].bi.line == rec.line && pending[h][i].cycle + RecordLead < cycle)
+          fail($sformatf("%s record of host %0d tag %0d on line 0x%0h while host %0d has not answered its BI taken at %0d",
+                         rec.op.name(), rec.host, rec.tag, rec.line, h, pending[h][i].cycle));
+      end
+    end
+    if (!answered.exists(rec.line)) return;
+    for (int i = 0; i < answered[rec.line].size(); i++) begin
+      lam_bi_answered_t entry = answered[rec.line][i];
+      if (entry.taken + RecordLead >= cycle) continue;
+      if (!entry.recall && entry.answered + AckToRecord > cycle && checked_host(entry.host))
+        fail($sformatf("%s record of host %0d tag %0d on line 0x%0h %0d cycles after host %0d answered its BI, %0d at least",
+                       rec.op.name(), rec.host, rec.tag, rec.line, cycle - entry.answered, entry.host, AckToRecord));
+      answered[rec.line].delete(i);
+      i--;
     end
   endfunction
 
@@ -223,7 +267,7 @@ class lam_bi_copies;
   endfunction
 
   // BI CHANNEL
-  function void bi_taken(int unsigned host, lam_bi_t bi, longint unsigned cycle);
+  function void bi_taken(int unsigned host, lam_bi_t bi, longint unsigned shown, longint unsigned cycle);
     lam_bi_pending_t entry;
     this.cycle = cycle;
     bis[host]++;
@@ -234,6 +278,7 @@ class lam_bi_copies;
     if (bi.id.recall && bi.id.index >= RECALL_SLOTS)
       fail_host(host, $sformatf("BI of line 0x%0h from recall slot %0d", bi.line, bi.id.index));
     entry.bi = bi;
+    entry.shown = shown;
     entry.cycle = cycle;
     pending[host].push_back(entry);
   endfunction
@@ -247,7 +292,13 @@ class lam_bi_copies;
     acks[host]++;
     for (int i = 0; i < pending[host].size(); i++) begin
       if (pending[host][i].bi.id == id && pending[host][i].bi.line == line) begin
+        lam_bi_answered_t entry;
         if (cycle - pending[host][i].cycle > bi_latency_max) bi_latency_max = cycle - pending[host][i].cycle;
+        entry.host = host;
+        entry.recall = id.recall;
+        entry.taken = pending[host][i].cycle;
+        entry.answered = cycle;
+        answered[line].push_back(entry);
         pending[host].delete(i);
         return;
       end
@@ -259,8 +310,12 @@ class lam_bi_copies;
     this.cycle = cycle;
     for (int h = 0; h < NUM_HOSTS; h++) begin
       if (marked[h] || pending[h].size() == 0) continue;
-      if (cycle - pending[h][0].cycle + TimeoutMargin >= bi_timeout)
-        mark(h, $sformatf("BI of line 0x%0h unanswered for %0d cycles", pending[h][0].bi.line, cycle - pending[h][0].cycle));
+      for (int i = 0; i < pending[h].size(); i++) begin
+        if (cycle - pending[h][i].shown + TimeoutMargin < bi_timeout) continue;
+        mark(h, $sformatf("BI of line 0x%0h unanswered %0d cycles after it was shown", pending[h][i].bi.line,
+                          cycle - pending[h][i].shown));
+        break;
+      end
     end
     for (int i = 0; i < waiting.size(); i++) begin
       if (compare(waiting[i])) begin
@@ -272,7 +327,9 @@ class lam_bi_copies;
 
   // A kept copy must equal the value the model gave its READ_S, and a read
   // of a copy the line's value once the model has replayed every record
-  // seen so far on that line. Returns 0 while the model lags.
+  // seen so far on that line. A line poisoned by a memory or ECC error sends
+  // no BI, so a clean copy of a poisoned line is counted, not failed.
+  // Returns 0 while the model lags.
   function bit compare(lam_bi_copy_check check);
     if (!check.from_read) begin
       lam_host_rsp_t expected;
@@ -295,6 +352,8 @@ class lam_bi_copies;
       reads_compared++;
       if ((state & 8) != 0)
         fail_host(check.host, $sformatf("read its copy of line 0x%0h while the line accumulates", check.line));
+      else if (poison && !check.copy.poison)
+        poisoned_reads++;
       else if (poison != check.copy.poison || (!poison && data[DATA_W-1:0] !== check.copy.data))
         fail_host(check.host, $sformatf("read its copy of line 0x%0h at %0d, which differs in %s from the line's value",
                                         check.line, check.cycle, poison != check.copy.poison ? "poison" : "data"));
@@ -311,6 +370,7 @@ class lam_bi_copies;
     revoked.delete();
     extents.delete();
     foreach (pending[h]) pending[h].delete();
+    answered.delete();
     waiting.delete();
     foreach (marked[h]) marked[h] = 1'b0;
     bi_timeout = BI_TIMEOUT_RESET;
@@ -329,8 +389,8 @@ class lam_bi_copies;
     $display("copies: BIs/BI_ACKs per host%s, %0d stray BI_ACKs sent", text, stray_acks.sum());
     $display("copies: %0d READ_S granted and %0d refused on the trace, %0d copies kept, %0d responses used once, %0d change records",
              granted, refused, kept_copies, used_once_copies, change_records);
-    $display("copies: %0d kept copies and %0d cache reads compared with the model, longest BI answer %0d cycles",
-             copies_compared, reads_compared, bi_latency_max);
+    $display("copies: %0d kept copies and %0d cache reads compared with the model (%0d of a line poisoned since), longest BI answer %0d cycles",
+             copies_compared, reads_compared, poisoned_reads, bi_latency_max);
   endfunction
 
 endclass

@@ -8,8 +8,8 @@ class lam_host_agent;
   } item_t;
 
   // A READ_S from its presentation until its response. Its response is kept
-  // only if no BI for its line arrived and no EVICT of its line was sent in
-  // that time.
+  // only if no BI for its line was taken from its acceptance on, and no
+  // EVICT of its line was sent after it.
   typedef struct {
     logic [TAG_W-1:0] tag;
     line_t            line;
@@ -62,11 +62,11 @@ class lam_host_agent;
   longint unsigned bi_cycles[$];
   bi_answer_t acks_done[$];
   longint unsigned ack_cycles[$];
-  longint unsigned withdrawn;  // BIs withdrawn from a marked host
   bit answering;
   bi_answer_t answer_now;
   bit bi_was_waiting;
   lam_bi_t bi_waiting;
+  longint unsigned bi_shown;  // first cycle the BI at the port was valid
   longint unsigned bis_taken;
   longint unsigned acks_sent;
   longint unsigned bis_unanswered;
@@ -155,9 +155,9 @@ class lam_host_agent;
     foreach (shared_reads[i]) shared_reads[i].spoiled = 1'b1;
   endfunction
 
-  function void spoil(line_t line);
+  function void spoil(line_t line, bit accepted_only = 1'b0);
     foreach (shared_reads[i]) begin
-      if (shared_reads[i].line == line) shared_reads[i].spoiled = 1'b1;
+      if (shared_reads[i].line == line && (shared_reads[i].accepted || !accepted_only)) shared_reads[i].spoiled = 1'b1;
     end
   endfunction
 
@@ -211,14 +211,15 @@ class lam_host_agent;
   endfunction
 
   function void sample_bi();
+    if (vif.bi_valid && !bi_was_waiting) bi_shown = cycle;
     if (vif.bi_valid && vif.bi_ready) begin
       bi_answer_t answer;
       bis_taken++;
       bis_seen.push_back(vif.bi);
       bi_cycles.push_back(cycle);
-      copies.bi_taken(host, vif.bi, cycle);
+      copies.bi_taken(host, vif.bi, bi_shown, cycle);
       drop(vif.bi.line, "BI");
-      spoil(vif.bi.line);
+      spoil(vif.bi.line, 1'b1);
       answer.id = vif.bi.id;
       answer.line = vif.bi.line;
       answer.stray = 1'b0;
@@ -233,10 +234,8 @@ class lam_host_agent;
       end
       if (!ack_never) add_answer(answer);
     end
-    if (bi_was_waiting && !(vif.bi_valid && vif.bi == bi_waiting)) begin
-      if (copies.marked[host]) withdrawn++;
-      else copies.fail_host(host, $sformatf("BI of line 0x%0h withdrawn or changed before it was taken", bi_waiting.line));
-    end
+    if (bi_was_waiting && !(vif.bi_valid && vif.bi == bi_waiting))
+      copies.fail_host(host, $sformatf("BI of line 0x%0h withdrawn or changed before it was taken", bi_waiting.line));
     bi_was_waiting = vif.bi_valid && !vif.bi_ready;
     bi_waiting = vif.bi;
 
@@ -270,7 +269,7 @@ class lam_host_agent;
       end
     end
     if (!found) return;
-    if (rsp.status == ST_OK && rsp.grant && !read.spoiled && !cache.exists(line)) begin
+    if (!sb.status_is_error(rsp.status) && rsp.grant && !read.spoiled && !cache.exists(line)) begin
       lam_bi_copy_t copy;
       copy.data = rsp.data;
       copy.poison = rsp.poison;
@@ -371,10 +370,11 @@ class lam_host_agent;
     vif.req = item.req;
   endfunction
 
-  // A software reset of the host alone. BI_ACKs already on their way still
-  // go out.
-  function void host_reset();
+  // A software reset of the host alone, which forgets the BIs it has not
+  // answered. A test that keeps them breaks the host rules on purpose.
+  function void host_reset(bit forget_bis = 1'b1);
     drop_all("host reset");
+    if (forget_bis) answers.delete();
   endfunction
 
   // RESET WITH THE ENGINE

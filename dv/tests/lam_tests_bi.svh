@@ -351,8 +351,11 @@ class bi_late_ack_test extends lam_bi_test;
     bi_counter(CounterBiTimeout, timeouts);
     check(timeouts == 1, $sformatf("bi_timeout counts %0d, expected 1", timeouts));
 
-    // Host 0 is reset and its mark cleared before its late BI_ACK is sent.
-    env.hosts[0].host_reset();
+    // Host 0 drops its copies and its mark is cleared before its late
+    // BI_ACK is sent. The host rules would have it forget that BI at its
+    // reset. It is kept here on purpose, so that the late BI_ACK meets the
+    // next use of the recall slot.
+    env.hosts[0].host_reset(1'b0);
     clear_unresp(8'h01);
     expect_unresp(8'h00, "mark cleared");
     set_bi_timeout(BI_TIMEOUT_RESET);
@@ -386,28 +389,37 @@ class bi_late_ack_test extends lam_bi_test;
   endtask
 endclass
 
-// R14, B2: one host stops taking BIs under traffic of all eight hosts.
+// R14, B2: one host stops taking BIs under traffic of all eight hosts. A
+// READ_S into a set full of its lines recalls one of them, and WRITEs of its
+// other lines wait for their BIs, until the one timeout marks it.
 class bi_unresponsive_host_test extends lam_bi_test;
   localparam int unsigned Window = 4000;
+  localparam int unsigned TimeoutSlack = 200;  // intake and BI queueing ahead of the timeout
+  longint unsigned baseline_end;
 
-  task automatic count_done(output longint unsigned done[NUM_HOSTS]);
+  function void count_done(output longint unsigned done[NUM_HOSTS]);
     foreach (env.hosts[h]) done[h] = env.hosts[h].accepted - env.sb.outstanding[h].size();
-  endtask
+  endfunction
 
   virtual task run();
     line_t lines[$];
+    line_t full[$];
     line_t owned[$];
+    line_t incoming;
     longint unsigned first[NUM_HOSTS];
     longint unsigned middle[NUM_HOSTS];
     longint unsigned after[NUM_HOSTS];
     longint unsigned timeouts;
     longint unsigned sent;
-    logic [APB_DATA_W-1:0] value;
+    lam_probe recall;
     lam_probe late;
 
     begin_bi_test();
-    for (int i = 0; i < 12; i++) owned.push_back(filter_line(i % 2, 100 + i));
-    for (int i = 0; i < 24; i++) lines.push_back(filter_line(i % 2, 100 + i % 12));
+    filter_lines(full, 0, FilterWays);
+    incoming = filter_line(0, filter_set_of(full[0]));
+    for (int i = 0; i < 8; i++) owned.push_back(filter_line(1, 100 + i));
+    for (int i = 0; i < 24; i++) lines.push_back(filter_line(i % 2, 120 + i % 12));
+    share_all(0, full);
     share_all(0, owned);
     cache_habits(8'hFE, 2, 2, 20);
     gap_max = 6;
@@ -417,17 +429,24 @@ class bi_unresponsive_host_test extends lam_bi_test;
     shared_traffic(lines, 2000, 8'hFE);
     wait_cycles(Window);
     count_done(middle);
+    baseline_end = now();
 
-    // Host 0 stops taking BIs, and a WRITE to each of its lines follows.
+    // Host 0 stops taking BIs.
     env.hosts[0].bi_stopped = 1'b1;
     env.copies.mark(0, "stops taking BIs");
+    recall = issue(1, read_s_req(incoming));
     foreach (owned[i]) send(1 + i % 7, write_req(owned[i], random_data()));
-    wait_cycles(Window);
+    wait_done(recall, Window);
+    expect_grant_bit(recall, 1, "after the recall timed out");
+    check(!recall.responded || recall.response_cycle <= recall.accept_cycle + BI_TIMEOUT_RESET + TimeoutSlack,
+          $sformatf("READ_S recalling from host 0 answered %0d cycles after acceptance, a timeout of %0d expected",
+                    recall.response_cycle - recall.accept_cycle, BI_TIMEOUT_RESET));
+    if (now() < baseline_end + Window) wait_cycles(baseline_end + Window - now());
     count_done(after);
     foreach (env.hosts[h]) begin
       if (h == 0) continue;
-      $display("throughput host %0d: %0d requests per 1000 cycles before, %0d while host 0 is unresponsive", h,
-               (middle[h] - first[h]) * 1000 / Window, (after[h] - middle[h]) * 1000 / Window);
+      $display("throughput host %0d: %0d requests per 1000 cycles before, %0d while host 0 takes no BI", h,
+               (middle[h] - first[h]) * 1000 / Window, (after[h] - middle[h]) * 1000 / (now() - baseline_end));
       check(after[h] > middle[h], $sformatf("host %0d finished no request while host 0 took no BI", h));
     end
     expect_unresp(8'h01, "host 0 stopped taking BIs");
@@ -436,11 +455,10 @@ class bi_unresponsive_host_test extends lam_bi_test;
     check(env.ctl.irq, "irq low with the BI timeout class enabled and set");
     bi_counter(CounterBiTimeout, timeouts);
     check(timeouts >= 1 && timeouts <= NUM_SLICES, $sformatf("bi_timeout counts %0d, expected 1 or one per slice", timeouts));
-    $display("host 0 marked: %0d timeouts counted, %0d BIs withdrawn from its port", timeouts, env.hosts[0].withdrawn);
 
     // A marked host's READ_S is answered without grant.
     late = issue(0, read_s_req(filter_line(0, 130)));
-    wait_done(late, 2 * Window);
+    wait_done(late, Window);
     expect_grant_bit(late, 0, "host 0 marked");
     wait_quiet();
 
@@ -449,12 +467,14 @@ class bi_unresponsive_host_test extends lam_bi_test;
     env.hosts[0].host_reset();
     clear_unresp(8'h01);
     write_reg(REG_IRQ_STATUS, 32'h100);
-    share(0, owned[1], 1, "host 0 after its mark is cleared");
+    share(0, filter_line(1, 131), 1, "host 0 after its mark is cleared");
     bi_counter(CounterBiSent, sent);
-    $display("BIs taken by the ports: %0d", sent);
+    $display("BIs sent by the slices: %0d", sent);
     cache_habits(8'hFE, 0, 0, 0);
     write_all(owned);
+    write_all(full);
   endtask
+
 endclass
 
 // R15: a READ_S that waits behind a WRITE into a full filter set, sent
@@ -601,7 +621,6 @@ class bi_host_late_never_test extends lam_bi_test;
       env.hosts[0].bi_stopped = 1'b0;
       wait_quiet();
       env.hosts[0].host_reset();
-      env.hosts[0].answers.delete();
       clear_unresp(8'h01);
       clear_log(ERR_BI_TIMEOUT);
       clear_log(ERR_BI_STRAY);
@@ -752,6 +771,12 @@ class bi_reset_recall_test extends lam_bi_test;
     answer_after(0, 1, 8);
     env.hosts[0].push_stray_ack(stale);
     first = issue(2, read_s_req(incoming));
+    for (int edge_number = 1; edge_number <= 8; edge_number++) begin
+      @(posedge env.ctl.clk);
+      check(env.hosts[0].vif.bi_ack_ready == (edge_number >= 4),
+            $sformatf("bi_ack_ready sampled %b at edge %0d after release, high expected from the edge after the third",
+                      env.hosts[0].vif.bi_ack_ready, edge_number));
+    end
     start();
     write_reg(REG_IRQ_ENABLE, 32'h3FF);
     wait_done(first);
@@ -760,14 +785,16 @@ class bi_reset_recall_test extends lam_bi_test;
                     env.hosts[2].first_accept_cycle, env.hosts[2].first_ready_cycle));
     foreach (env.hosts[0].acks_done[i]) begin
       if (env.hosts[0].acks_done[i].stray && env.hosts[0].ack_cycles[i] > env.release_cycle)
-        $display("BI_ACK presented at reset release taken %0d cycles after release",
-                 env.hosts[0].ack_cycles[i] - env.release_cycle);
+        check(env.hosts[0].ack_cycles[i] == env.release_cycle + 4,
+              $sformatf("BI_ACK presented from reset release taken at edge %0d after release, the fourth expected",
+                        env.hosts[0].ack_cycles[i] - env.release_cycle));
     end
     expect_rsp(first, ST_ACCESS_ERR, 0, "extent table clear after reset");
     share(2, incoming, 1, "after reset");
     wait_quiet();
     bi_counter(CounterBiStray, strays);
     check(strays == 1, $sformatf("bi_stray counts %0d after the BI_ACK sent at reset release", strays));
+    expect_log(ERR_BI_STRAY, 1'b1, 0, 0, "BI_ACK sent at reset release");
     write_all('{incoming});
   endtask
 endclass
@@ -809,6 +836,8 @@ class bi_recall_write_wait_test extends lam_bi_test;
             $sformatf("WRITE of recalling line 0x%0h took effect at %0d, before the recall ended at %0d", victim,
                       write.trace_cycle, ack_cycle(0, victim)));
       check(!env.hosts[0].holds(victim), $sformatf("host 0 kept line 0x%0h from a READ_S answered after its BI", victim));
+      check(bi_count(0, victim) == 1, $sformatf("host 0 got %0d BIs for line 0x%0h, the recall's alone expected", bi_count(0, victim),
+                                                victim));
       foreach (pins[i]) wait_done(pins[i]);
       answer_after(0, 1, 8);
       wait_quiet();
