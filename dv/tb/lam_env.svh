@@ -166,7 +166,11 @@ class lam_env;
     line_t lines[$];
     bit opened[int unsigned];
 
-    foreach (hosts[h]) hosts[h].rsp_stopped = 1'b0;
+    foreach (hosts[h]) begin
+      hosts[h].rsp_stopped = 1'b0;
+      hosts[h].rsp_credits = -1;
+      hosts[h].bi_stopped = 1'b0;
+    end
     mem.read_err_permille = 0;
     mem.write_err_permille = 0;
     wait_quiet();

@@ -71,11 +71,13 @@ class lam_bi_test extends lam_model_test;
   // pins their filter ways.
   task automatic pin(line_t lines[$], ref lam_probe probes[$], input int unsigned host = 7,
                      int unsigned cycles = PinCycles);
+    int unsigned reads[$];
     foreach (lines[i]) begin
+      reads.push_back(count_of(lines[i], "ar"));
       env.mem.read_latency_lines[lines[i]] = cycles;
       probes.push_back(issue(host, read_req(lines[i])));
     end
-    foreach (lines[i]) wait_count(lines[i], "ar", count_of(lines[i], "ar") + 1);
+    foreach (lines[i]) wait_count(lines[i], "ar", reads[i] + 1);
     foreach (lines[i]) env.mem.read_latency_lines.delete(lines[i]);
   endtask
 
