@@ -935,8 +935,29 @@ class bi_evict_outstanding_test extends lam_bi_test;
 endclass
 
 // The corner cases of the earlier tests, rerun with hosts holding copies of
-// the lines.
+// the lines. Each case must have kept copies and sent BIs, or it tested
+// nothing new.
 class bi_corner_cases_test extends lam_bi_test;
+  longint unsigned kept_before;
+  longint unsigned bis_before;
+
+  function longint unsigned bis_taken();
+    longint unsigned total = 0;
+    foreach (env.hosts[h]) total += env.hosts[h].bis_taken;
+    return total;
+  endfunction
+
+  function void open_case();
+    kept_before = env.copies.kept_copies;
+    bis_before = bis_taken();
+  endfunction
+
+  function void close_case(string name);
+    check(env.copies.kept_copies > kept_before && bis_taken() > bis_before,
+          $sformatf("%s: %0d copies kept and %0d BIs taken, some of each needed", name,
+                    env.copies.kept_copies - kept_before, bis_taken() - bis_before));
+  endfunction
+
   task automatic share_round(line_t lines[$], logic [NUM_HOSTS-1:0] hosts);
     foreach (env.hosts[h]) if (hosts[h]) foreach (lines[i]) env.hosts[h].push(read_s_req(lines[i]), 0, 1'b1, 1'b1);
     wait_quiet();
@@ -956,6 +977,7 @@ class bi_corner_cases_test extends lam_bi_test;
     cache_habits(8'hFF, 1, 0, 30);
 
     // CAS DURING A FOLD
+    open_case();
     for (int round = 0; round < 12; round++) begin
       line_t line = filter_line(round % 2, 800 + round);
       share_round('{line}, 8'h3C);
@@ -967,7 +989,10 @@ class bi_corner_cases_test extends lam_bi_test;
       wait_quiet();
     end
 
+    close_case("CAS during a fold");
+
     // SIGNED ZEROS AND SNAN IN A COMBINED REDUCTION
+    open_case();
     for (int round = 0; round < 6; round++) begin
       line_t line = filter_line(round % 2, 820 + round);
       logic [63:0] values[] = '{64'h8000_0000, 64'h0000_0000, 64'h7F80_0001, 64'h8000_8000, 64'h7C01_7C01};
@@ -980,7 +1005,10 @@ class bi_corner_cases_test extends lam_bi_test;
       wait_quiet();
     end
 
+    close_case("signed zeros and sNaN in a reduction");
+
     // A NEW REDUCTION TO A LINE JUST CHOSEN FOR EVICTION
+    open_case();
     for (int round = 0; round < 4; round++) begin
       line_t resident[$];
       line_t incoming[$];
@@ -1002,7 +1030,10 @@ class bi_corner_cases_test extends lam_bi_test;
       env.mem.latency_max = 50;
     end
 
+    close_case("reduction to a victim");
+
     // SLVERR ON A FILL WITH EIGHT WAITERS
+    open_case();
     for (int variant = 0; variant < 2; variant++) begin
       line_t line = filter_line(variant, 840 + variant);
       share_round('{line}, 8'hFF);
@@ -1017,7 +1048,10 @@ class bi_corner_cases_test extends lam_bi_test;
       wait_quiet();
     end
 
+    close_case("fill error with eight waiters");
+
     // AN EXTENT REVOKED UNDER TRAFFIC
+    open_case();
     begin
       line_t lines[$];
       open_extents(1);
@@ -1033,6 +1067,7 @@ class bi_corner_cases_test extends lam_bi_test;
       env.set_extent(1, 8'hFF, 1'b1);
       weight_error = 0;
     end
+    close_case("extent revoked under traffic");
     cache_habits(8'hFF, 0, 0, 0);
   endtask
 endclass
