@@ -500,7 +500,10 @@ class bi_reserve_behind_write_test extends lam_bi_test;
         wait_done(fetch);
         if (fetch.responded && write.responded && fetch.traced && write.traced)
           note($sformatf("record distance, variant %0d", variant), int'(fetch.trace_cycle) - int'(write.trace_cycle));
-        expect_grant_bit(fetch, -1);
+        // Behind the WRITE the line keeps its way, so the READ_S of that line
+        // must be granted. The new line meets the WRITE's locked line in its
+        // set, which allows grant 0.
+        expect_grant_bit(fetch, variant == 0 ? 1 : -1, $sformatf("%0d cycles behind the WRITE", distance));
         check(variant == 1 || !fetch.traced || !write.traced || fetch.trace_cycle > write.trace_cycle,
               $sformatf("READ_S of line 0x%0h sent %0d cycles after the WRITE took effect first", target, distance));
         wait_quiet();
