@@ -201,9 +201,11 @@ module tb;
     test.env = env;
     env.mem.early = test.early_memory;
     test.cache_lines = lam_cfg_pkg::LAM_CACHE_LINES;
+    test.back_invalidation = lam_cfg_pkg::LAM_BI;
 
-    $display("test %s, seed %0d, build COMBINE=%0d HALF=%0d ECC=%0d CAS128=%0d", test_name, seed,
-             lam_cfg_pkg::LAM_COMBINE, lam_cfg_pkg::LAM_HALF, lam_cfg_pkg::LAM_ECC, lam_cfg_pkg::LAM_CAS128);
+    $display("test %s, seed %0d, build COMBINE=%0d HALF=%0d ECC=%0d CAS128=%0d BI=%0d", test_name, seed,
+             lam_cfg_pkg::LAM_COMBINE, lam_cfg_pkg::LAM_HALF, lam_cfg_pkg::LAM_ECC, lam_cfg_pkg::LAM_CAS128,
+             lam_cfg_pkg::LAM_BI);
     env.reset(16);
     test.run();
     env.finish(test.read_back);
