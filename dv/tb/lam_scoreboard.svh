@@ -336,8 +336,11 @@ class lam_scoreboard;
     return job;
   endfunction
 
+  // Records come before the step of their edge, whose cycle they set for
+  // the holder checks.
   function void trace(int slice, lam_trace_t rec, longint unsigned cycle);
     lam_event ev = new();
+    this.cycle = cycle;
     ev.kind = EV_RECORD;
     ev.slice = slice;
     ev.cycle = cycle;
