@@ -349,9 +349,9 @@ class lam_scoreboard;
     kind_records[slice][rec.kind]++;
 
     if (verbose)
-      $display("[%0d] trace %0d %s host %0d tag %0d %s line 0x%0h seq %0d %s miss %b poison %b", cycle, slice,
+      $display("[%0d] trace %0d %s host %0d tag %0d %s line 0x%0h seq %0d %s miss %b poison %b grant %b", cycle, slice,
                rec.kind.name(), rec.host, rec.tag, rec.op.name(), rec.line, rec.seq, rec.status.name(), rec.miss,
-               rec.poison);
+               rec.poison, rec.grant);
 
     if (rec.kind != TR_FLUSH && rec.line[0] != 1'(slice))
       fail($sformatf("trace %0d: line 0x%0h belongs to the other slice", slice, rec.line));
@@ -770,6 +770,8 @@ class lam_scoreboard;
   // the recorded holders that the model keeps from the records.
   localparam int unsigned BiRecordLead = 7;  // a BI before the grant record of its holder
   localparam int unsigned BiAckGap = 10;  // BI_ACK to the change's record
+  localparam int unsigned BiLaterOwner = 6;  // a BI this close to a change's record is not its own
+  localparam int unsigned BiHistory = 8;
   localparam int unsigned BiRequestDelay = 4;  // acceptance to the BI request
   localparam int unsigned BiValidDelay = 2;  // BI request to first valid
   localparam int unsigned MarkRecords = 9;  // mark to the first record with grant 0
@@ -787,6 +789,7 @@ class lam_scoreboard;
   lam_bi_seen bi_pending[NUM_HOSTS][$];  // taken, not ended
   lam_bi_seen bi_unchecked[$];
   lam_bi_seen bi_latest[logic [HOST_W+LINE_ADDR_W-1:0]];
+  lam_bi_seen bi_history[logic [HOST_W+LINE_ADDR_W-1:0]][$];  // the last BIs of each host and line
   longint unsigned holder_since[logic [HOST_W+LINE_ADDR_W-1:0]];
   bit marked[NUM_HOSTS];  // a BI of the host has surely timed out
   bit maybe_marked[NUM_HOSTS];  // one may have
@@ -887,18 +890,29 @@ class lam_scoreboard;
     if (!intake_error && rec.op == OP_READ_S && rec.grant) holder_since[key] = cycle;
   endfunction
 
+  // The BIs of a change are answered ten cycles before its record, so they
+  // were first valid by then. A BI first valid six or fewer cycles before
+  // the record comes from a later owner, after a READ_S in between.
   function void check_change(lam_trace_t rec, lam_txn txn);
     logic [NUM_HOSTS-1:0] holders = NUM_HOSTS'(lam_model_holders(rec.line));
     if (holders != '0) change_waits++;
     foreach (holders[h]) begin
       logic [HOST_W+LINE_ADDR_W-1:0] key = host_line(h, rec.line);
-      lam_bi_seen seen;
+      lam_bi_seen in_time, late, pending;
       if (!holders[h] || marked[h] || maybe_marked[h]) continue;
-      if (bi_latest.exists(key) && bi_latest[key].first_cycle + BiRecordLead >= holder_since[key]) seen = bi_latest[key];
-      if (seen != null && seen.answered) begin
-        if (seen.ack_cycle + BiAckGap > cycle)
-          fail($sformatf("line 0x%0h: %s of host %0d tag %0d recorded %0d cycles after host %0d's BI_ACK, at least %0d",
-                         rec.line, rec.op.name(), txn.host, txn.req.tag, cycle - seen.ack_cycle, h, BiAckGap));
+      if (bi_history.exists(key)) begin
+        foreach (bi_history[key][i]) begin
+          lam_bi_seen seen = bi_history[key][i];
+          if (seen.first_cycle + BiRecordLead < holder_since[key] || seen.first_cycle + BiLaterOwner > cycle) continue;
+          if (seen.answered && seen.ack_cycle + BiAckGap <= cycle) in_time = seen;
+          else if (seen.answered) late = seen;
+          else if (!seen.timed_out) pending = seen;
+        end
+      end
+      if (in_time != null) continue;
+      if (late != null) begin
+        fail($sformatf("line 0x%0h: %s of host %0d tag %0d recorded %0d cycles after host %0d's BI_ACK, at least %0d",
+                       rec.line, rec.op.name(), txn.host, txn.req.tag, cycle - late.ack_cycle, h, BiAckGap));
         continue;
       end
       // The timeout counts from a request at least four cycles after the
@@ -909,8 +923,8 @@ class lam_scoreboard;
       end
       fail($sformatf("line 0x%0h: %s of host %0d tag %0d recorded while host %0d, a holder since %0d, %s", rec.line,
                      rec.op.name(), txn.host, txn.req.tag, h, holder_since[key],
-                     seen == null ? "had no BI" : $sformatf("had not answered its BI first valid at %0d",
-                                                             seen.first_cycle)));
+                     pending == null ? "had no BI" : $sformatf("had not answered its BI first valid at %0d",
+                                                                pending.first_cycle)));
     end
   endfunction
 
@@ -970,12 +984,17 @@ class lam_scoreboard;
       earlier.timed_out = 1'b1;
     end
     bi_latest[key] = seen;
+    bi_history[key].push_back(seen);
+    if (bi_history[key].size() > BiHistory) void'(bi_history[key].pop_front());
     bi_unchecked.push_back(seen);
   endfunction
 
   function void bi_ack(int unsigned host, lam_bi_id_t id);
     lam_bi_seen seen;
     bi_acks++;
+    if (verbose)
+      $display("[%0d] BI_ACK host %0d slice %0d recall %0d index %0d gen %0d", cycle, host, id.slice, id.recall, id.index,
+               id.gen);
     for (int i = 0; i < bi_pending[host].size(); i++) begin
       if (bi_pending[host][i].bi.id == id) begin
         seen = bi_pending[host][i];
@@ -1141,6 +1160,7 @@ class lam_scoreboard;
     end
     bi_unchecked.delete();
     bi_latest.delete();
+    bi_history.delete();
     holder_since.delete();
     mark_events.delete();
     timeout_min = BI_TIMEOUT_RESET;

@@ -228,7 +228,7 @@ class bi_checker_test extends lam_test;
   virtual task run();
     line_t line = make_line(0, 3, 77);
     line_t neighbour = make_line(0, 3, 77 + 16);
-    logic [TAG_W-1:0] tag, other_tag;
+    logic [TAG_W-1:0] tag, other_tag, tag_w;
     if (!env.sb.bi) begin
       $display("bi_checker: the build has no back-invalidation, so no case runs");
       return;
@@ -241,6 +241,35 @@ class bi_checker_test extends lam_test;
     fresh();
     write_after_ack(line, BiAckGapCycles - 1);
     expect_failures("change nine cycles after the BI_ACK", 1);
+
+    // The next owner's BI comes before the WRITE's record and before the
+    // grant record of the READ_S between them.
+    fresh();
+    tag = accept(1, OP_READ_S, line);
+    advance(4);
+    record(1, tag, OP_READ_S, line, 1'b1);
+    respond(1, tag, 1'b1);
+    tag_w = accept(2, OP_WRITE, line);
+    tag = accept(1, OP_READ_S, line);
+    other_tag = accept(3, OP_WRITE, line);
+    advance(6);
+    send_bi(1, line, 1'b0, 5);
+    advance(3);
+    send_ack(1, line, 1'b0, 5);
+    advance(7);
+    send_bi(1, line, 1'b0, 9);
+    advance(3);
+    record(2, tag_w, OP_WRITE, line);
+    respond(2, tag_w);
+    advance();
+    send_ack(1, line, 1'b0, 9);
+    record(1, tag, OP_READ_S, line, 1'b1);
+    respond(1, tag, 1'b1);
+    advance(20);
+    record(3, other_tag, OP_WRITE, line);
+    respond(3, other_tag);
+    advance(10);
+    expect_failures("later owner's BI ahead of a change's record", 0);
 
     fresh();
     send_bi(3, line);
