@@ -3,7 +3,25 @@
 // A cached line per slice is read with READ_S by each host in turn, each
 // request alone in the engine, then each host sends EVICT. READ hits of the
 // same line are measured alongside for comparison.
-class target_read_s_hit_test extends lam_target_test;
+class lam_bi_target_test extends lam_target_test;
+  // Without the option READ_S and EVICT are request errors, which the
+  // scoreboard checks, and the figure is not measured.
+  function bit built(string name);
+    if (env.sb.bi) return 1'b1;
+    $display("%s: not measured, the build has no back-invalidation", name);
+    return 1'b0;
+  endfunction
+
+  task automatic refused_ops();
+    line_t line = make_line(0, 6, 5500);
+    send(0, request(OP_READ_S, ET_U64, addr_of(line)));
+    send(1, request(OP_EVICT, ET_U64, addr_of(line)));
+    wait_quiet();
+    check(env.sb.status_records[0][ST_REQUEST_ERR] == 2, "READ_S and EVICT not refused without back-invalidation");
+  endtask
+endclass
+
+class target_read_s_hit_test extends lam_bi_target_test;
   localparam int unsigned HitLimit = 15;
 
   task automatic alone(int unsigned host, lam_host_req_t req, ref longint unsigned worst);
@@ -18,6 +36,10 @@ class target_read_s_hit_test extends lam_target_test;
     longint unsigned evict_worst;
     longint unsigned read_worst;
     start();
+    if (!built("read_s_hit")) begin
+      refused_ops();
+      return;
+    end
     for (int s = 0; s < NUM_SLICES; s++) begin
       line_t line = make_line(s, 6, 5600);
       send(0, fetch_add_req(line));
@@ -37,7 +59,7 @@ endclass
 
 // READ_S hits to random cached lines, four hosts on each slice, measured
 // as TR_OP records per cycle per slice after a warm-up.
-class target_read_s_stream_test extends lam_target_test;
+class target_read_s_stream_test extends lam_bi_target_test;
   localparam real LineLimit = 1.0;
   localparam int unsigned LinesPerSlice = 128;
   localparam int unsigned PerHost = 1200;
@@ -49,6 +71,10 @@ class target_read_s_stream_test extends lam_target_test;
     longint unsigned first[NUM_SLICES];
     longint unsigned first_cycle;
     start();
+    if (!built("read_s_stream")) begin
+      refused_ops();
+      return;
+    end
     for (int s = 0; s < NUM_SLICES; s++) begin
       for (int i = 0; i < LinesPerSlice; i++) begin
         line_t line = make_line(s, i % 32, 5700 + i / 32 + 16 * $urandom_range(255));
@@ -79,7 +105,7 @@ endclass
 // A WRITE to a line that eight hosts hold, each answering its BI 10 cycles
 // after taking it, against a WRITE to the same line with no holder. The
 // figures have no requirement.
-class bi_write_eight_holders_test extends lam_target_test;
+class bi_write_eight_holders_test extends lam_bi_target_test;
   localparam int unsigned AnswerCycles = 10;
   localparam int unsigned Rounds = 8;
 
@@ -88,6 +114,10 @@ class bi_write_eight_holders_test extends lam_target_test;
     longint unsigned held_worst;
     longint unsigned free_total;
     start();
+    if (!built("write_eight_holders")) begin
+      refused_ops();
+      return;
+    end
     foreach (env.hosts[h]) begin
       env.hosts[h].ack_delay_min = AnswerCycles;
       env.hosts[h].ack_delay_max = AnswerCycles;
@@ -121,7 +151,7 @@ endclass
 // Eight hosts send FETCH_ADD.I64 to one line per slice while hosts 6 and 7
 // also read it with READ_S between their own FETCH_ADDs, so that most
 // FETCH_ADDs wait for BIs. Hosts answer BIs two cycles after taking them.
-class bi_hot_line_readers_test extends lam_target_test;
+class bi_hot_line_readers_test extends lam_bi_target_test;
   localparam int unsigned Requests = 400;
   localparam int unsigned AnswerCycles = 2;
 
@@ -133,6 +163,10 @@ class bi_hot_line_readers_test extends lam_target_test;
     longint unsigned first_cycle;
     longint unsigned fetch_adds[NUM_SLICES];
     start();
+    if (!built("bi_hot_line_readers")) begin
+      refused_ops();
+      return;
+    end
     foreach (env.hosts[h]) begin
       env.hosts[h].ack_delay_min = AnswerCycles;
       env.hosts[h].ack_delay_max = AnswerCycles;
