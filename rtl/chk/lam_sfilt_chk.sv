@@ -35,6 +35,7 @@ module lam_sfilt_chk
     input logic                                     row_lookup_q,
     input logic                                     row_walk_q,
     input logic [       SET_W-1:0]                  row_set_q,
+    input logic [    TAG_BITS-1:0]                  row_tag_q,
     input logic [        WAYS-1:0][     WORD_W-1:0] row_word_stored,
     input logic [        WAYS-1:0]                  row_valid,
     input logic [        WAYS-1:0]                  row_pinned,
@@ -140,6 +141,8 @@ module lam_sfilt_chk
   logic [RECALL_SLOTS-1:0][SET_W-1:0] slot_set;
   logic [RECALL_SLOTS-1:0][SFILT_WAY_W-1:0] slot_way;
   logic [RECALL_SLOTS-1:0][LOCK_IDX_W-1:0] slot_lock;
+  logic [RECALL_SLOTS-1:0][TAG_BITS-1:0] slot_victim_tag;
+  logic [RECALL_SLOTS-1:0][TAG_BITS-1:0] slot_end_tag;
   logic [PUSHES-1:0][SET_W-1:0] push_set;
 
   always_comb begin
@@ -148,6 +151,8 @@ module lam_sfilt_chk
       slot_set[slot]  = slots[slot].set;
       slot_way[slot]  = slots[slot].way;
       slot_lock[slot] = slots[slot].lock;
+      slot_victim_tag[slot] = slots[slot].victim_tag;
+      slot_end_tag[slot] = slots[slot].end_word.tag;
     end
     for (int push = 0; push < PUSHES; push++) begin
       push_set[push] = pushes[push].set;
@@ -180,7 +185,30 @@ module lam_sfilt_chk
     assert property (slot_done_q[slot] |-> slot_busy_q[slot] && !slot_send_q[slot]
         && !(offer_valid_q && (offer_slot_q == RECALL_IDX_W'(slot))));
 
+    // A Recalling way keeps its victim's line until the end, and a walk
+    // recall gives the same line back.
+    slot_way_keeps_victim_a :
+    assert property (slot_busy_q[slot] |->
+        shadow_q[slot_set[slot]][slot_way[slot]].tag == slot_victim_tag[slot]);
+
+    walk_end_same_line_a :
+    assert property (slot_busy_q[slot] && slot_walk[slot] |->
+        slot_end_tag[slot] == slot_victim_tag[slot]);
+
+    // One reservation a line: the line a slot will take is in no valid way
+    // of its set and in no other waiting reservation.
+    for (genvar way = 0; way < WAYS; way++) begin : gen_end_way
+      end_line_not_held_a :
+      assert property (slot_busy_q[slot] && !slot_walk[slot] && valid_q[slot_set[slot]][way] |->
+          shadow_q[slot_set[slot]][way].tag != slot_end_tag[slot]);
+    end
+
     for (genvar other = slot + 1; other < RECALL_SLOTS; other++) begin : gen_other
+      end_lines_apart_a :
+      assert property (slot_busy_q[slot] && slot_busy_q[other] && !slot_walk[slot]
+          && !slot_walk[other] |->
+          (slot_set[slot] != slot_set[other]) || (slot_end_tag[slot] != slot_end_tag[other]));
+
       slots_own_ways_a :
       assert property (slot_busy_q[slot] && slot_busy_q[other] |->
           (slot_set[slot] != slot_set[other]) || (slot_way[slot] != slot_way[other]));
@@ -197,6 +225,15 @@ module lam_sfilt_chk
 
   one_way_per_line_a :
   assert property (row_lookup_q |-> $onehot0(hit_ways));
+
+  // No two valid ways of the row hold one line, Recalling ways included.
+  for (genvar way = 0; way < WAYS; way++) begin : gen_row_pair
+    for (genvar other = way + 1; other < WAYS; other++) begin : gen_other
+      row_line_in_one_way_a :
+      assert property ((row_lookup_q || row_walk_q) && row_valid[way] && row_valid[other] |->
+          row_view[way].tag != row_view[other].tag);
+    end
+  end
 
   hit_not_recalling_a :
   assert property (sfilt_intake_hit |-> row_valid[sfilt_intake_way]
@@ -217,6 +254,18 @@ module lam_sfilt_chk
   // RESERVATION
   reserve_at_lookup_a :
   assert property (intake_sfilt_reserve_valid |-> row_lookup_q);
+
+  // A reservation follows a lookup that neither hit nor found its line
+  // Recalling, and a line whose reservation waits for a recall reserves
+  // nothing more. The formal proof of the filter assumes both.
+  reserve_after_miss_m :
+  assume property (intake_sfilt_reserve_valid |-> !sfilt_intake_hit && !sfilt_intake_recalling);
+
+  for (genvar slot = 0; slot < RECALL_SLOTS; slot++) begin : gen_reserve_once
+    reserve_line_once_m :
+    assume property (intake_sfilt_reserve_valid && slot_busy_q[slot] && !slot_walk[slot] |->
+        (slot_set[slot] != row_set_q) || (slot_end_tag[slot] != row_tag_q));
+  end
 
   victim_candidate_a :
   assert property (reserve_take || reserve_recall |-> candidate[victim_way]
@@ -303,6 +352,12 @@ module lam_sfilt_chk
   assert property (end_valid |-> slot_done_q[end_slot]
       && recalling_q[slot_set[end_slot]][slot_way[end_slot]]);
 
+  // The end writes only the way its slot recorded: the reserving line, or
+  // the walk's line with the removed hosts taken out.
+  recall_end_own_way_a :
+  assert property (push_valid[1] |-> end_valid && (push_set[1] == slot_set[end_slot])
+      && (push_way[1] == slot_way[end_slot]) && (pushes[1].word.tag == slot_end_tag[end_slot]));
+
   reserve_end_of_reservation_a :
   assert property (sfilt_lock_reserve_done_valid |-> sfilt_lock_recall_done_valid
       && !slot_walk[end_slot] && (sfilt_lock_reserve_done_lock == slot_lock[end_slot]));
@@ -387,6 +442,7 @@ bind lam_sfilt lam_sfilt_chk #(
     .row_lookup_q                 (row_lookup_q),
     .row_walk_q                   (row_walk_q),
     .row_set_q                    (row_set_q),
+    .row_tag_q                    (row_tag_q),
     .row_word_stored              (row_word_stored),
     .row_valid                    (row_valid),
     .row_pinned                   (row_pinned),
