@@ -50,7 +50,9 @@ module lam_bi_trk_chk
     input logic         [   NUM_HOSTS-1:0][QUEUE_COUNT_W-1:0] queue_count,
     input logic         [   BACKLOG_W-1:0]                    sent_backlog_q,
     input logic         [   BACKLOG_W-1:0]                    timeout_backlog_q,
-    input logic         [   BACKLOG_W-1:0]                    stray_backlog_q
+    input logic         [   BACKLOG_W-1:0]                    stray_backlog_q,
+    input logic         [LOCK_ENTRIES-1:0]                    lock_done_q,
+    input logic         [RECALL_SLOTS-1:0]                    recall_done_q
 );
 
   localparam logic SLICE_BIT_VALUE = SLICE_ID[0];
@@ -230,6 +232,13 @@ module lam_bi_trk_chk
   ack_match_exact_a :
   assert property (ack_match == ack_expected);
 
+  // A BI_ACK with the old generation ends nothing.
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_old_gen
+    old_gen_ack_dropped_a :
+    assert property (hport_slice_bi_ack_valid[host] && ack_known[host]
+        && (hport_slice_bi_ack[host].gen != gen_q[ack_source[host]]) |-> !ack_match[host]);
+  end
+
   ack_stray_rest_a :
   assert property (ack_stray == (hport_slice_bi_ack_valid & ~ack_expected));
 
@@ -324,7 +333,22 @@ module lam_bi_trk_chk
   recall_done_once_a :
   assert property (bi_sfilt_recall_done_valid
       |-> outstanding_q[LOCK_ENTRIES+int'(bi_sfilt_recall_done_slot)]
-          && !busy_q[LOCK_ENTRIES+int'(bi_sfilt_recall_done_slot)]);
+          && !busy_q[LOCK_ENTRIES+int'(bi_sfilt_recall_done_slot)]
+          && open_q[LOCK_ENTRIES+int'(bi_sfilt_recall_done_slot)] == '0);
+
+  // A use whose pairs have all ended waits for its report, so none is lost.
+  // The report picks are round-robin, so each comes in time.
+  for (genvar source = 0; source < BI_SOURCES; source++) begin : gen_done
+    if (source < LOCK_ENTRIES) begin : gen_lock
+      done_waits_a :
+      assert property (outstanding_q[source] && !busy_q[source] |->
+          lock_done_q[source] || done[source]);
+    end else begin : gen_recall
+      done_waits_a :
+      assert property (outstanding_q[source] && !busy_q[source] |->
+          recall_done_q[source-LOCK_ENTRIES] || done[source]);
+    end
+  end
 
   // ERRORS
   err_when_cause_a :
@@ -467,5 +491,7 @@ bind lam_bi_trk lam_bi_trk_chk #(
     .queue_count               (queue_count),
     .sent_backlog_q            (sent_backlog_q),
     .timeout_backlog_q         (timeout_backlog_q),
-    .stray_backlog_q           (stray_backlog_q)
+    .stray_backlog_q           (stray_backlog_q),
+    .lock_done_q               (lock_done_q),
+    .recall_done_q             (recall_done_q)
 );
