@@ -44,6 +44,8 @@ module lam_sfilt_chk
     input logic [        WAYS-1:0]                  hit_ways,
     input logic [        WAYS-1:0]                  candidate,
     input logic [ SFILT_WAY_W-1:0]                  victim_way,
+    input logic [   NUM_HOSTS-1:0]                  victim_holders,
+    input logic                                     reserve_room,
     input logic                                     reserve_take,
     input logic                                     reserve_recall,
     input logic [RECALL_IDX_W-1:0]                  free_slot,
@@ -278,6 +280,13 @@ module lam_sfilt_chk
   reserve_without_hit_a :
   assert property (reserve_take || reserve_recall |-> hit_ways == '0);
 
+  // A reservation with a candidate is refused only for want of queue room
+  // (a victim without holders) or of a free slot (a victim with holders).
+  reserve_not_refused_a :
+  assert property (row_lookup_q && intake_sfilt_reserve_valid && (candidate != '0)
+      && (hit_ways == '0) && ((victim_holders == '0) ? reserve_room : (slot_busy_q != '1)) |->
+      reserve_take || reserve_recall);
+
   reserve_result_one_a :
   assert property (!(sfilt_intake_reserve_done && sfilt_intake_reserve_wait));
 
@@ -451,6 +460,8 @@ bind lam_sfilt lam_sfilt_chk #(
     .hit_ways                     (hit_ways),
     .candidate                    (candidate),
     .victim_way                   (victim_way),
+    .victim_holders               (victim_holders),
+    .reserve_room                 (reserve_room),
     .reserve_take                 (reserve_take),
     .reserve_recall               (reserve_recall),
     .free_slot                    (free_slot),
