@@ -18,7 +18,7 @@ help:
 	@echo "make elab                  synthesis lint of the default and min builds"
 	@echo "make test SEED=n BUILD=b   test suite on one build (default), or on every build with BUILD=all"
 	@echo "make coverage SEED=n       line, branch and cover-point coverage under Verilator, default and min builds (BUILD=all: every build)"
-	@echo "make formal                proofs of the lock table, queues, request buffer, host ports and write slots"
+	@echo "make formal                proofs of the lock table, queues, request buffer, host ports, write slots, snoop filter and BI tracker"
 	@echo "make mutants               planted one-line faults against their tests and proofs"
 	@echo "make model                 model checks of the protocol"
 	@echo "make synth                 synthesis and timing of $(TOP) at 333 MHz"
@@ -72,7 +72,9 @@ FORMAL_TASKS := \
   lam_lock_mfifo:cover_two_ports lam_lock_mfifo:cover_four_ports lam_lock_mfifo:cover_free_list \
   lam_rbuf:prove lam_rbuf:cover \
   lam_hport:prove_tags lam_hport:prove_flush lam_hport:cover_tags lam_hport:cover_flush \
-  lam_mreq_wr:prove lam_mreq_wr:bound lam_mreq_wr:cover
+  lam_mreq_wr:prove lam_mreq_wr:bound lam_mreq_wr:cover \
+  lam_sfilt:prove lam_sfilt:cover \
+  lam_bi_trk:bound lam_bi_trk:cover
 
 formal:
 	@command -v sby >/dev/null || { echo "formal: sby not found" >&2; exit 1; }

@@ -1,15 +1,16 @@
 Formal proofs
 =============
 
-We prove five units with SymbiYosys at reduced sizes: the lock table, the
+We prove six units with SymbiYosys at reduced sizes: the lock table, the
 multi-port FIFO behind its queues, the request buffer's free list, the host
-ports with the slice arbiter, and the write slots of the memory manager. Each
-unit has a harness in ``formal/`` that drives the unit's inputs freely within
-stated assumptions and keeps a shadow of what the unit must do. Each property
-is also written as a concurrent assertion in the unit's bound checker in
-``rtl/chk/``, so every simulation checks it at the full size. The one
-exception is the write slots' time to B, which needs memory that answers in a
-fixed time.
+ports with the slice arbiter, the write slots of the memory manager and the
+snoop filter. The BI tracker is checked at its full size to a bounded
+depth. Each unit has a harness in ``formal/`` that drives the unit's inputs
+freely within stated assumptions and keeps a shadow of what the unit must
+do. Each property is also written as a concurrent assertion in the unit's
+bound checker in ``rtl/chk/``, so every simulation checks it at the full
+size. The one exception is the write slots' time to B, which needs memory
+that answers in a fixed time.
 
 Lock table
 ----------
@@ -561,6 +562,266 @@ Not proved here:
 * 34 slots. With 34 slots the ID width equals the slot width, and the
   simulation assertions are the only check at that size.
 
+Snoop filter
+------------
+
+``formal/lam_sfilt_formal.sv`` instantiates ``lam_sfilt`` with two sets
+through its ``SETS`` parameter, which defaults to the package's 512 (64 in
+the layout build). Two is the smallest size the unit accepts. The eight ways,
+the eight recall slots, the eight hosts and the line width come from the
+package, and the pseudo-LRU tree is written for eight ways, so these stay at
+full size. Lookups and releases name lines of slice 0 whose tags differ only
+in their low four bits, which gives 16 lines a set, enough to fill a set and
+force a victim.
+
+The harness keeps a shadow of every way (valid, pinned, Recalling, the tag
+of its line and its holders) and of every recall slot (busy, walk or
+reservation, its set and way, the victim's tag and hosts, the word its end
+writes, its lock entry, and whether the tracker has taken it and reported it
+done). The release and the recall end of a cycle are applied before the
+lookup at intake 2 is compared with the shadow, as the unit's row view does.
+The unit's choice of victim way and recall slot, and the way a walk recall
+takes, are read from inside the unit, checked against the shadow, and then
+followed by it.
+
+Assumptions
+~~~~~~~~~~~
+
+The range of lines only shortens the search. Every other assumption is a
+rule that the slice keeps:
+
+* Reset is held in the first cycle.
+* Lookups and releases name lines of slice 0 whose tags differ only in the
+  low four bits.
+* A pin comes at intake 2 with a lookup that hit, names the hit way, and
+  only while no entry pins that way after this cycle's release. A pin never
+  comes with a reservation.
+* A reservation comes at intake 2 with a lookup that neither hit nor found
+  its line Recalling, and never for a line whose earlier reservation still
+  waits for a recall. One lock entry a line and one reservation an entry
+  give the second rule.
+* A release of a pinned way names the line that way holds. A release of a
+  way that no entry pins may name any line, and the unit drops it.
+* The tracker reports a recall done once, and only after it has taken the
+  recall.
+* The extent and hosts of a walk hold while the walk is requested, and the
+  request falls only after the walk is done.
+
+Lookups in any cycle (during the walk's hold too), the holders of a
+release, the tracker's ready, the unresponsive mask and the walk request are
+otherwise free. The lock entry of a reservation is free as well, since no
+property needs one reservation an entry. Nor is it assumed that no line of
+the extent is locked during a walk.
+
+In simulation the checker states the pin, release, tracker and walk rules as
+assertions on the unit's inputs (``pin_hit_way_a``, ``pin_or_reserve_a``,
+``release_same_line_a``, ``recall_done_after_offer_a``,
+``walk_inputs_stable_a``, ``walk_held_until_done_a``) and the reservation
+rules as ``reserve_after_miss_m`` and ``reserve_line_once_m``.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Property
+     - Statement
+     - Simulation assertions
+   * - One line a way
+     - The valid ways of a set hold different lines, Recalling ways
+       included. A lookup matches its line in one way at most, and its hit,
+       way, holders and recall slot are those of the shadow, so the row seen
+       through the write queue, the last write and this cycle's release and
+       recall end has every write made before it.
+     - ``one_way_per_line_a``, ``row_line_in_one_way_a``,
+       ``row_sees_every_write_a``, ``hit_not_recalling_a``,
+       ``recalling_names_slot_a``
+   * - Pinned ways kept
+     - A victim is neither pinned nor Recalling, and an invalid candidate is
+       taken before a valid one. A walk recall takes only a valid way that is
+       neither pinned nor Recalling. Only a release writes a pinned way, so
+       a locked line's way is never given away.
+     - ``victim_candidate_a``, ``victim_invalid_first_a``,
+       ``walk_recall_free_way_a``, ``retag_not_pinned_a``,
+       ``reserve_write_not_pinned_a``, ``release_write_pinned_a``
+   * - Recalling ways and slots
+     - Each busy slot names a Recalling way, no two busy slots name one way,
+       and there are as many Recalling ways as busy slots. A Recalling way
+       keeps its victim's line until the end.
+     - ``recalling_ways_match_slots_a``, ``slot_way_recalling_a``,
+       ``slots_own_ways_a``, ``slot_way_keeps_victim_a``
+   * - Recall end
+     - A slot ends only after the tracker's done. The end writes only the
+       way its slot recorded: the reserving line, pinned with an empty mask,
+       or the walk's own line less the removed hosts. A reservation's end
+       names the slot's lock entry and way.
+     - ``recall_end_done_slot_a``, ``recall_end_own_way_a``,
+       ``walk_end_same_line_a``, ``reserve_end_of_reservation_a``
+   * - Write queues
+     - A way's queue never holds more than three writes, so the four places
+       never overflow.
+     - ``queue_no_overflow_a``
+   * - Reservation
+     - A reservation with a candidate takes its victim at once when the
+       victim has no unmarked holder and its queue has room, and starts a
+       recall when the victim has holders and a slot is free. The result
+       names the victim way and the slot.
+     - ``reserve_not_refused_a``, ``reserve_without_hit_a``,
+       ``reserve_wait_slot_a``, ``reserve_slot_free_a``
+   * - Tracker offer
+     - An offered recall is of a busy slot that the tracker has neither
+       taken nor reported, with the victim's line and a nonempty host mask.
+     - ``recall_offer_busy_a``
+
+``row_line_in_one_way_a``, ``slot_way_keeps_victim_a``,
+``walk_end_same_line_a``, ``recall_end_own_way_a`` and the two reservation
+rules were added to ``lam_sfilt_chk`` with this proof, together with
+``end_line_not_held_a`` and ``end_lines_apart_a`` below, and
+``reserve_not_refused_a`` for the reservation row. The Makefile does not yet
+include the unit test targets, so they were run as ``make -f Makefile -f
+dv/sfilt/sfilt.mk sfilt-test`` and likewise for ``bitrk-test``.
+``sfilt-test`` (seed 1) passed at 512 and at 64 sets with them bound, and neither log holds an
+assertion failure. The target looks only for the testbench's own pass line:
+a copy of the checker with a broken ``reserve_not_refused_a`` printed its
+failures and still passed, so the logs must be searched as well.
+
+For the induction step the harness also asserts that the unit's valid,
+pinned and Recalling bits, slot records, send bits and done bits equal the
+shadow, that the stored word of every valid way (the RAM with the queued
+writes on top, oldest first) is the shadow's tag and holders, that the last
+write made is in the RAM, that the row read data is the RAM word unless the
+last write changed it, and that a loaded walk buffer holds a valid way that
+is neither pinned nor Recalling, with the shadow's word. It asserts that no
+valid way holds the line a waiting reservation will take, and that no two
+waiting reservations are for one line (``end_line_not_held_a`` and
+``end_lines_apart_a`` in simulation).
+
+The ``prove`` task closes by induction over one step (smtbmc with
+Bitwuzla), so the properties hold at every depth. It maps the two-word way
+RAMs to flops, and it asserts that every tag held (in the shadow, in a busy
+slot, in the write queues and in the last write) is one of the presented
+lines. Without those assertions the induction step had not finished when it
+was stopped after 31 minutes. The ``cover`` task (smtbmc with Yices)
+reaches, within 14 cycles, a reservation that starts a recall, the end of a
+reservation's recall and of a walk's recall, a lookup of a Recalling line, a
+hit in the cycle after a reservation was taken, a release and a recall end in
+one cycle, two writes in one way's queue, a reservation refused with every
+way pinned or Recalling, and a reservation taken at once while all eight
+ways of set 0 are valid.
+
+Before the prove task closed, a bounded check of the same properties
+without the induction assertions passed from reset to depth 10 (cycles 0 to
+9) and was then stopped, since the induction covers it. That check is not in
+``FORMAL_TASKS``.
+
+Not proved here:
+
+* 512 sets. Three writes reach one way's queue in a cycle only when they are
+  to three different sets, so with two sets a queue holds at most two. The
+  bound of three is proved, but the case that meets it is not reached.
+* The walk's end: that every line of the extent with a removed host is
+  recalled, and that the walk reports done only after its recalls end.
+  ``walk_extent_unlocked_a`` states a rule of the slice and is not assumed.
+* The choice among valid candidates (the pseudo-LRU order) and the recall
+  event output.
+* The assumptions. The lock table and intake are not yet connected to the
+  filter, so only the unit testbench, whose model keeps them, checks them.
+
+BI tracker
+----------
+
+``formal/lam_bi_trk_formal.sv`` instantiates ``lam_bi_trk`` at its full
+size: 136 sources (128 lock entries and 8 recall slots), eight hosts, a
+16-bit BI_TIMEOUT and host queues of two. The unit has a parameter for its
+queue depth only. The source count comes from the package's lock entries and
+recall slots, and its parameter check requires the lock entries to fill the
+index field, so the sources cannot be reduced without a change to the unit.
+
+The harness keeps the same shadow as ``lam_bi_trk_chk``: per source whether
+a use is outstanding (from its request to its done report) and its
+generation, and per pair (source, host) whether it is open (from the request
+until its BI_ACK, its timeout or its host's mark) and whether the port has
+taken its BI. A host is marked while BI_UNRESP or the tracker's own timeout
+mark shows it.
+
+The harness assumes that a source asks only while no use of it is
+outstanding (``ask_when_idle_m``, ``recall_when_idle_m``). To keep the
+search short only lock entries 0 and 1 and recall slots 0 and 1 ask, and
+BI_TIMEOUT is at most 6. BI_ACKs (any identifier, strays and old generations
+included), the ports' ready and BI_UNRESP are free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Property
+     - Statement
+     - Simulation assertions
+   * - Pair ends once
+     - The tracker's to-send and pending masks are exactly the open pairs.
+       A pair ends by a matching BI_ACK, by its source's timeout or by its
+       host's mark, and a timeout names only open pairs that no BI_ACK ends
+       in that cycle.
+     - ``masks_are_open_pairs_a``, ``unsent_never_taken_a``,
+       ``timeout_of_open_pairs_a``, ``clear_only_marked_a``
+   * - Done once
+     - A done report comes only for an outstanding use that is not busy and
+       has no open pair, and it ends the use, so a second report fails. A
+       use that is not busy waits for its report.
+     - ``lock_done_once_a``, ``recall_done_once_a``, ``done_waits_a``
+   * - Generation
+     - A BI_ACK ends a pair only if it carries the source's current
+       generation and the port has taken the BI. A BI taken by a port
+       carries that generation.
+     - ``ack_match_exact_a``, ``old_gen_ack_dropped_a``, ``bi_fields_a``
+   * - Marked hosts
+     - No BI is offered to a marked host, and a BI the port takes is of an
+       open pair not yet sent.
+     - ``no_bi_to_marked_host_a``, ``bi_of_open_pair_a``
+
+``done_waits_a``, ``old_gen_ack_dropped_a`` and the mask check of
+``recall_done_once_a`` were added to ``lam_bi_trk_chk`` with this harness.
+``bitrk-test`` (seeds 1 to 3) passed with them bound, and no log holds
+an assertion failure. Its target, too, looks only for the testbench's pass
+line.
+
+The ``bound`` task checks every property from reset to depth 12 (cycles 0
+to 11) and passed. In that depth a source asks, its BIs are picked, loaded,
+queued and taken by a port, answered or timed out, and its done is
+reported. The ``cover`` task reaches, within 5 cycles, a done report of each
+kind, a matching BI_ACK, a timeout, a timeout in the cycle of a matching
+BI_ACK, and a BI_ACK with the old generation for an open pair whose BI the
+port has taken.
+
+Not checked here:
+
+* Any depth beyond 12 cycles, sources other than lock entries 0 and 1 and
+  recall slots 0 and 1, and BI_TIMEOUT above 6. The round-robin picks over
+  all 136 sources, the wrap of the cycle count and long timeouts are left to
+  the simulation assertions.
+* That every pair ends within its timeout (``pair_ends_in_time_a`` in
+  simulation), which needs a greater depth.
+* A bound on the wait for a done report. ``done_waits_a`` shows that an
+  ended use waits for its report and the report picks are round-robin, but
+  no bound is checked.
+* The error records and the event counts.
+
+To prove these properties by induction at a small size, the unit needs
+parameters that today are package constants, each with the package's value
+as its default:
+
+* the number of lock-entry sources (``LOCK_ENTRIES``), used by the request
+  decode, the source loops and the lock done vector, with the parameter
+  check relaxed so that the index field need not be full,
+* the number of recall sources (``RECALL_SLOTS``),
+* the number of hosts (``NUM_HOSTS``), for the masks, the queues, the host
+  pick and the BI_ACK ports,
+* the width of BI_TIMEOUT and of the cycle count (``BI_TIMEOUT_W``).
+
+None of these is a one-line change, so the unit was left as it is.
+
 Running
 -------
 
@@ -676,6 +937,26 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
      - Cover, 8 of 8 within 16 cycles
      - 52 s
      - 14 s
+   * - ``lam_sfilt`` ``prove``
+     - Snoop filter, 2 sets x 8 ways, 8 recall slots
+     - Induction, k = 1
+     - 1778 s
+     - 890 s
+   * - ``lam_sfilt`` ``cover``
+     - Snoop filter, 2 sets x 8 ways, 8 recall slots
+     - Cover, 9 of 9 within 14 cycles
+     - 255 s
+     - 130 s
+   * - ``lam_bi_trk`` ``bound``
+     - BI tracker, 136 sources, 8 hosts
+     - Bounded, depth 12
+     - 1768 s
+     - 564 s
+   * - ``lam_bi_trk`` ``cover``
+     - BI tracker, 136 sources, 8 hosts
+     - Cover, 6 of 6 within 5 cycles
+     - 1650 s
+     - 1375 s
 
 The times are from one run of ``make formal`` on the shared 8-core machine
 while other jobs kept its load between 15 and 45, so the wall times are
@@ -690,8 +971,10 @@ tasks alone, two at a time at a similar load, after the port queues were
 deepened from two to eight and before the route copy took the lock rows. The
 three rows of ``lam_mreq_wr`` are from a later run of those tasks alone, one
 at a time with the commands of ``make formal``, after the write slots began to
-carry their posting hosts. Tools were Yosys 0.69, SBY 0.68, Bitwuzla 0.8.2 and
-Yices 2.7.0.
+carry their posting hosts. The rows of ``lam_sfilt`` and ``lam_bi_trk`` are
+from runs of those tasks alone with sby and the same scripts, up to five at a
+time beside simulations, at a load between 30 and 60. Tools were Yosys 0.69,
+SBY 0.68, Bitwuzla 0.8.2 and Yices 2.7.0.
 
 When these assertions were first bound, ``make test`` on the default build
 (seed 1) passed 63 of 64 runs. The one failure, ``lock_set_full`` (now
