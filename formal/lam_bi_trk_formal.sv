@@ -290,7 +290,8 @@ module lam_bi_trk_formal
       cover (recall_done_valid);
       cover (ack_match != '0);
       cover (timeout_hosts != '0);
-      cover ((ack_valid != '0) && (ack_match == '0) && (ack[0].gen != gen_q[0]));
+      cover (ack_valid[0] && ack_known[0] && open_q[ack_source[0]][0]
+             && sent_q[ack_source[0]][0] && (ack[0].gen != gen_q[ack_source[0]]));
       cover ((timeout_hosts != '0) && (ack_match != '0));
     end
   end
