@@ -3,6 +3,7 @@ typedef struct {
   bit                poison;
   logic [TAG_W-1:0]  tag;
   longint unsigned   cycle;  // response taken
+  longint unsigned   since;  // its READ_S record
   lam_txn            txn;    // its READ_S
 } lam_bi_copy_t;
 
@@ -40,8 +41,11 @@ class lam_bi_copies;
   // CHANGES SEEN ON THE TRACE
   // Each TR_OP record of an operation that changes its line counts one.
   // A READ_S record notes the count, and a copy kept from its response must
-  // find it unchanged.
+  // find it unchanged. A change takes effect when its slot issues, SlotToRecord
+  // cycles ahead of its record.
+  localparam int unsigned SlotToRecord = 9;
   longint unsigned changes[line_t];
+  longint unsigned change_cycles[line_t][$];
   typedef struct {
     longint unsigned changes;
     longint unsigned cycle;
@@ -88,7 +92,6 @@ class lam_bi_copies;
   longint unsigned refused;
   longint unsigned copies_compared;
   longint unsigned reads_compared;
-  longint unsigned poisoned_reads;
   longint unsigned change_records;
   longint unsigned bi_latency_max;
 
@@ -140,7 +143,9 @@ class lam_bi_copies;
     if (!changes_line(rec.op)) return;
     change_records++;
     changes[rec.line] = changes.exists(rec.line) ? changes[rec.line] + 1 : 1;
+    change_cycles[rec.line].push_back(cycle);
     check_answers(rec, cycle);
+    check_recent_drops(rec, cycle);
     if (!holders.exists(rec.line)) return;
     for (int h = 0; h < NUM_HOSTS; h++) begin
       if (holders[rec.line][h] && checked_host(h))
@@ -169,6 +174,27 @@ class lam_bi_copies;
                        rec.op.name(), rec.host, rec.tag, rec.line, cycle - entry.answered, entry.host, AckToRecord));
       answered[rec.line].delete(i);
       i--;
+    end
+  endfunction
+
+  // The host drops a copy when it takes the BI, so a copy still held when
+  // the change's slot issued, SlotToRecord cycles before its record, missed
+  // its BI or was dropped by one that the change did not wait for.
+  typedef struct {
+    longint unsigned kept;
+    longint unsigned dropped;
+  } lam_bi_held_t;
+  lam_bi_held_t last_held[NUM_HOSTS][line_t];
+
+  function void check_recent_drops(lam_trace_t rec, longint unsigned cycle);
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      lam_bi_held_t span;
+      if (!checked_host(h) || !last_held[h].exists(rec.line)) continue;
+      span = last_held[h][rec.line];
+      if (span.kept + SlotToRecord <= cycle && span.dropped + SlotToRecord > cycle
+          && !(holders.exists(rec.line) && holders[rec.line][h]))
+        fail($sformatf("host %0d held line 0x%0h until %0d, %0d cycles before the %s record of host %0d tag %0d, when its slot had issued",
+                       h, rec.line, span.dropped, cycle - span.dropped, rec.op.name(), rec.host, rec.tag));
     end
   endfunction
 
@@ -204,13 +230,17 @@ class lam_bi_copies;
     kept_copies++;
     if (!holders.exists(line)) holders[line] = '0;
     holders[line][host] = 1'b1;
-    held[host][line] = copy;
 
     if (!shared_records.exists(key) || shared_records[key].size() == 0) begin
       fail_host(host, $sformatf("copy of line 0x%0h kept from a READ_S with no trace record", line));
+      held[host][line] = copy;
       return;
     end
     record = shared_records[key].pop_front();
+    copy.since = record.cycle;
+    held[host][line] = copy;
+    last_held[host][line].kept = cycle;
+    last_held[host][line].dropped = '1;
     if (!record.grant) fail_host(host, $sformatf("READ_S of line 0x%0h answered with grant, its record has none", line));
     if (checked_host(host)) begin
       longint unsigned now_changes = changes.exists(line) ? changes[line] : 0;
@@ -254,13 +284,14 @@ class lam_bi_copies;
       if (holders[line] == '0) holders.delete(line);
     end
     held[host].delete(line);
+    if (last_held[host].exists(line)) last_held[host][line].dropped = cycle;
   endfunction
 
   function void cache_read(int unsigned host, line_t line, lam_bi_copy_t copy, longint unsigned cycle);
     lam_bi_copy_check check = new();
     check.host = host;
     check.line = line;
-    check.copy = copy;
+    check.copy = held[host].exists(line) ? held[host][line] : copy;
     check.from_read = 1'b1;
     check.cycle = cycle;
     waiting.push_back(check);
@@ -325,38 +356,36 @@ class lam_bi_copies;
     end
   endfunction
 
-  // A kept copy must equal the value the model gave its READ_S, and a read
-  // of a copy the line's value once the model has replayed every record
-  // seen so far on that line. A line poisoned by a memory or ECC error sends
-  // no BI, so a clean copy of a poisoned line is counted, not failed.
-  // Returns 0 while the model lags.
+  // A kept copy must equal the value the model gave its READ_S. A read of
+  // a copy at cycle t saw the line's current value if no change took effect
+  // from its READ_S record to t, which the trace shows by t + SlotToRecord,
+  // and if the copy equals the model's value at its READ_S record. A line
+  // poisoned by a memory or ECC error sends no BI, so such poison is not a
+  // change here. Returns 0 while the trace or the model lags.
   function bit compare(lam_bi_copy_check check);
+    lam_host_rsp_t expected;
+    if (check.from_read && cycle < check.cycle + SlotToRecord) return 1'b0;
+    if (!check.copy.txn.expected_valid) return 1'b0;
+    expected = check.copy.txn.expected;
     if (!check.from_read) begin
-      lam_host_rsp_t expected;
-      if (!check.copy.txn.expected_valid) return 1'b0;
-      expected = check.copy.txn.expected;
       copies_compared++;
       if (check.copy.poison != expected.poison || (!expected.poison && check.copy.data !== expected.data))
         fail_host(check.host, $sformatf("copy of line 0x%0h kept at %0d differs in %s from the line at its READ_S record",
                                         check.line, check.cycle, check.copy.poison != expected.poison ? "poison" : "data"));
       return 1'b1;
     end
-    foreach (sb.replay[i]) begin
-      if (sb.replay[i].kind == EV_RECORD && sb.replay[i].rec.line == check.line) return 1'b0;
-    end
     if (checked_host(check.host)) begin
-      logic [1023:0] data;
-      logic [31:0] touched;
-      int state = lam_model_line_state(check.line, data, touched);
-      bit poison = (state & 4) != 0;
+      int unsigned missed = 0;
       reads_compared++;
-      if ((state & 8) != 0)
-        fail_host(check.host, $sformatf("read its copy of line 0x%0h while the line accumulates", check.line));
-      else if (poison && !check.copy.poison)
-        poisoned_reads++;
-      else if (poison != check.copy.poison || (!poison && data[DATA_W-1:0] !== check.copy.data))
-        fail_host(check.host, $sformatf("read its copy of line 0x%0h at %0d, which differs in %s from the line's value",
-                                        check.line, check.cycle, poison != check.copy.poison ? "poison" : "data"));
+      if (change_cycles.exists(check.line)) begin
+        foreach (change_cycles[check.line][i]) begin
+          if (change_cycles[check.line][i] > check.copy.since && change_cycles[check.line][i] <= check.cycle + SlotToRecord)
+            missed++;
+        end
+      end
+      if (missed > 0)
+        fail_host(check.host, $sformatf("read its copy of line 0x%0h at %0d after %0d changes that took effect since its READ_S record at %0d",
+                                        check.line, check.cycle, missed, check.copy.since));
     end
     return 1'b1;
   endfunction
@@ -366,6 +395,8 @@ class lam_bi_copies;
     holders.delete();
     foreach (held[h]) held[h].delete();
     changes.delete();
+    change_cycles.delete();
+    foreach (last_held[h]) last_held[h].delete();
     shared_records.delete();
     revoked.delete();
     extents.delete();
@@ -389,8 +420,8 @@ class lam_bi_copies;
     $display("copies: BIs/BI_ACKs per host%s, %0d stray BI_ACKs sent", text, stray_acks.sum());
     $display("copies: %0d READ_S granted and %0d refused on the trace, %0d copies kept, %0d responses used once, %0d change records",
              granted, refused, kept_copies, used_once_copies, change_records);
-    $display("copies: %0d kept copies and %0d cache reads compared with the model (%0d of a line poisoned since), longest BI answer %0d cycles",
-             copies_compared, reads_compared, poisoned_reads, bi_latency_max);
+    $display("copies: %0d kept copies compared with the model and %0d cache reads with the trace, longest BI answer %0d cycles",
+             copies_compared, reads_compared, bi_latency_max);
   endfunction
 
 endclass

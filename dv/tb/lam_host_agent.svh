@@ -215,6 +215,9 @@ class lam_host_agent;
     if (vif.bi_valid && vif.bi_ready) begin
       bi_answer_t answer;
       bis_taken++;
+      if (sb.verbose)
+        $display("[%0d] BI to host %0d line 0x%0h slice %0d recall %0d index %0d gen %0d", cycle, host, vif.bi.line,
+                 vif.bi.id.slice, vif.bi.id.recall, vif.bi.id.index, vif.bi.id.gen);
       bis_seen.push_back(vif.bi);
       bi_cycles.push_back(cycle);
       copies.bi_taken(host, vif.bi, bi_shown, cycle);
@@ -242,6 +245,9 @@ class lam_host_agent;
     ack_taken = vif.bi_ack_valid && vif.bi_ack_ready;
     if (ack_taken) begin
       acks_sent++;
+      if (sb.verbose)
+        $display("[%0d] BI_ACK from host %0d line 0x%0h index %0d gen %0d%s", cycle, host, answer_now.line,
+                 answer_now.id.index, answer_now.id.gen, answer_now.stray ? " (stray)" : "");
       acks_done.push_back(answer_now);
       ack_cycles.push_back(cycle);
       copies.ack_sent(host, answer_now.id, answer_now.line, answer_now.stray, cycle);

@@ -397,20 +397,42 @@ endclass
 class bi_unresponsive_host_test extends lam_bi_test;
   localparam int unsigned Window = 4000;
   localparam int unsigned TimeoutSlack = 200;  // intake and BI queueing ahead of the timeout
-  longint unsigned baseline_end;
+  localparam int unsigned QueueDepth = 2;  // traffic kept queued per host
+
+  line_t lines[$];
+  bit feeding[NUM_HOSTS];
+  bit traffic_on;
+
+  // Traffic is queued a few requests at a time, so that a request of the
+  // test is not stuck behind it. A host whose feed is paused can send
+  // requests that the port monitor follows.
+  task automatic feed();
+    while (traffic_on) begin
+      foreach (env.hosts[h]) begin
+        if (feeding[h] && env.hosts[h].queue.size() < QueueDepth) shared_traffic(lines, 1, NUM_HOSTS'(1) << h);
+      end
+      step();
+    end
+  endtask
+
+  task automatic pause(int unsigned host);
+    feeding[host] = 1'b0;
+    while (env.hosts[host].queue.size() > 0 || env.hosts[host].vif.req_valid) step();
+  endtask
 
   function void count_done(output longint unsigned done[NUM_HOSTS]);
     foreach (env.hosts[h]) done[h] = env.hosts[h].accepted - env.sb.outstanding[h].size();
   endfunction
 
   virtual task run();
-    line_t lines[$];
     line_t full[$];
     line_t owned[$];
     line_t incoming;
     longint unsigned first[NUM_HOSTS];
     longint unsigned middle[NUM_HOSTS];
     longint unsigned after[NUM_HOSTS];
+    longint unsigned start_cycle;
+    longint unsigned stop_cycle;
     longint unsigned timeouts;
     longint unsigned sent;
     lam_probe recall;
@@ -427,28 +449,37 @@ class bi_unresponsive_host_test extends lam_bi_test;
     gap_max = 6;
 
     // BASELINE
+    traffic_on = 1'b1;
+    foreach (feeding[h]) feeding[h] = h != 0;
+    fork
+      feed();
+    join_none
     count_done(first);
-    shared_traffic(lines, 2000, 8'hFE);
+    start_cycle = now();
     wait_cycles(Window);
     count_done(middle);
-    baseline_end = now();
+    stop_cycle = now();
 
-    // Host 0 stops taking BIs.
+    // Host 0 stops taking BIs. Host 1 recalls one of its lines, and the
+    // other hosts write its other lines.
     env.hosts[0].bi_stopped = 1'b1;
     env.copies.mark(0, "stops taking BIs");
+    pause(1);
     recall = issue(1, read_s_req(incoming));
-    foreach (owned[i]) send(1 + i % 7, write_req(owned[i], random_data()));
+    foreach (owned[i]) env.hosts[1 + i % 7].push(write_req(owned[i], random_data()));
+    while (!recall.accepted) step();
+    feeding[1] = 1'b1;
     wait_done(recall, Window);
     expect_grant_bit(recall, 1, "after the recall timed out");
     check(!recall.responded || recall.response_cycle <= recall.accept_cycle + BI_TIMEOUT_RESET + TimeoutSlack,
           $sformatf("READ_S recalling from host 0 answered %0d cycles after acceptance, a timeout of %0d expected",
                     recall.response_cycle - recall.accept_cycle, BI_TIMEOUT_RESET));
-    if (now() < baseline_end + Window) wait_cycles(baseline_end + Window - now());
+    if (now() < stop_cycle + Window) wait_cycles(stop_cycle + Window - now());
     count_done(after);
     foreach (env.hosts[h]) begin
       if (h == 0) continue;
       $display("throughput host %0d: %0d requests per 1000 cycles before, %0d while host 0 takes no BI", h,
-               (middle[h] - first[h]) * 1000 / Window, (after[h] - middle[h]) * 1000 / (now() - baseline_end));
+               (middle[h] - first[h]) * 1000 / (stop_cycle - start_cycle), (after[h] - middle[h]) * 1000 / (now() - stop_cycle));
       check(after[h] > middle[h], $sformatf("host %0d finished no request while host 0 took no BI", h));
     end
     expect_unresp(8'h01, "host 0 stopped taking BIs");
@@ -462,6 +493,7 @@ class bi_unresponsive_host_test extends lam_bi_test;
     late = issue(0, read_s_req(filter_line(0, 130)));
     wait_done(late, Window);
     expect_grant_bit(late, 0, "host 0 marked");
+    traffic_on = 1'b0;
     wait_quiet();
 
     // After a reset of host 0 and the clearing of its mark it is granted again.
@@ -476,7 +508,6 @@ class bi_unresponsive_host_test extends lam_bi_test;
     write_all(owned);
     write_all(full);
   endtask
-
 endclass
 
 // R15: a READ_S that waits behind a WRITE into a full filter set, sent
