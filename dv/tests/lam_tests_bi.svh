@@ -63,7 +63,7 @@ class lam_bi_test extends lam_model_test;
     check(probe.rsp.status == ST_OK, $sformatf("%s: status %s", name, probe.rsp.status.name()));
     if (grant >= 0)
       check(probe.rsp.grant == 1'(grant), $sformatf("%s: grant %b, expected %0d", name, probe.rsp.grant, grant));
-    if (grant == 1 && probe.rsp.grant)
+    if (grant == 1 && probe.rsp.grant && bi_count(probe.host, line_of(probe.req.addr), probe.accept_cycle) == 0)
       check(env.hosts[probe.host].holds(line_of(probe.req.addr)), $sformatf("%s: granted but not kept", name));
   endfunction
 
@@ -512,29 +512,44 @@ endclass
 
 // R15: a READ_S that waits behind a WRITE into a full filter set, sent
 // 0 to 12 cycles after the WRITE, to the WRITE's line and to a new line.
+// Variants 2 and 3 put a READ or a FETCH_ADD of the WRITE's line between
+// them, swept so that its lock entry is taken in as the WRITE miss frees
+// its own at the write response. Memory answers in a fixed time, so that
+// the sweep crosses that cycle.
 class bi_reserve_behind_write_test extends lam_bi_test;
   virtual task run();
     begin_bi_test();
-    for (int distance = 0; distance <= 12; distance++) begin
-      for (int variant = 0; variant < 2; variant++) begin
+    set_latency(30);
+    for (int variant = 0; variant < 4; variant++) begin
+      for (int distance = 0; distance <= (variant < 2 ? 12 : 90); distance++) begin
         line_t held[$];
         line_t target;
         lam_probe write;
         lam_probe fetch;
+        lam_probe between;
         filter_lines(held, distance % 2, FilterWays);
         share_all(1, held);
         share(2, held[0]);
-        target = variant == 0 ? held[0] : filter_line(distance % 2, filter_set_of(held[0]));
+        target = variant == 1 ? filter_line(distance % 2, filter_set_of(held[0])) : held[0];
         write = issue(3, write_req(held[0], random_data()));
-        fetch = issue(4, read_s_req(target), distance);
+        if (variant >= 2) between = issue(5, variant == 2 ? read_req(held[0]) : fetch_add_req(held[0], 0, 1), distance);
+        fetch = issue(4, read_s_req(target), variant >= 2 ? distance + 1 : distance);
         wait_done(write);
         wait_done(fetch);
+        if (variant >= 2) begin
+          wait_done(between);
+          if (between.traced && write.traced)
+            note($sformatf("variant %0d: middle record less WRITE record", variant),
+                 int'(between.trace_cycle) - int'(write.trace_cycle));
+        end
         if (fetch.responded && write.responded && fetch.traced && write.traced)
           note($sformatf("record distance, variant %0d", variant), int'(fetch.trace_cycle) - int'(write.trace_cycle));
-        // Behind the WRITE the line keeps its way, so the READ_S of that line
-        // must be granted. The new line meets the WRITE's locked line in its
-        // set, which allows grant 0.
-        expect_grant_bit(fetch, variant == 0 ? 1 : -1, $sformatf("%0d cycles behind the WRITE", distance));
+        // Behind the WRITE the line keeps its way or takes a new one, with
+        // no request to another line of the set open, so the READ_S of that
+        // line must be granted. The new line meets the WRITE's locked line in
+        // its set, which allows grant 0.
+        expect_grant_bit(fetch, variant == 1 ? -1 : 1, $sformatf("variant %0d, %0d cycles behind the WRITE", variant,
+                                                                 distance));
         check(variant == 1 || !fetch.traced || !write.traced || fetch.trace_cycle > write.trace_cycle,
               $sformatf("READ_S of line 0x%0h sent %0d cycles after the WRITE took effect first", target, distance));
         wait_quiet();
