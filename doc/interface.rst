@@ -1257,7 +1257,7 @@ Otherwise the owner sends one BI to each holder and waits, and the requests
 behind it on the line wait too. Requests to other lines go on. Every BI of the
 operation has its BI_ACK transferred, or has timed out, before the
 operation's ``TR_OP`` record is on the trace port. A BI_ACK transferred in
-cycle a is followed by that record no earlier than cycle a + 10.
+cycle a is followed by that record no earlier than cycle a + 16.
 
 After the wait the line has no holder. A READ_S that takes effect later in
 the lock order records its host again. The checker can therefore require, at
@@ -1281,10 +1281,10 @@ slice and the BI channels:
   out, or h is marked).
 
 A BI first valid at a port in cycle b is checked against the state computed
-from every record of its slice that is on the trace port by cycle b + 7 and
-every BI_ACK transferred before cycle b. A BI can precede by up to seven cycles
+from every record of its slice that is on the trace port by cycle b + 4 and
+every BI_ACK transferred before cycle b. A BI can precede by up to four cycles
 the record of the READ_S that made its host a holder, because the next owner
-of the line may send its BIs as soon as that READ_S's slot issues. A BI to any
+of the line may ask for its BIs as soon as that READ_S's slot issues. A BI to any
 other host, or for a line of the other slice, is an error. At most one BI for
 a given line is pending for a given host at a time.
 
@@ -1306,15 +1306,17 @@ there is one, and otherwise a victim chosen by the set's pseudo-LRU among the
 ways that are neither pinned nor Recalling. A victim with holders that are
 not marked is recalled, and the reservation completes when the recall ends.
 A READ_S reserves nothing when every way of its set is pinned or Recalling,
-or when the victim needs a recall and all eight recall slots of the slice are
-busy. A reservation belongs to the lock entry, so a READ_S that reserved
+when the victim needs a recall and all eight recall slots of the slice are
+busy, or when the victim needs none but its way still has two filter writes
+waiting. A reservation belongs to the lock entry, so a READ_S that reserved
 nothing can still be granted when a READ_S behind it on the line reserved a
 way before its turn.
 
 Grant 0 is therefore allowed only for a READ_S of a host that was marked at
 its turn or at its intake, or one whose line was not in the filter and whose
-set was full of pinned and Recalling ways, or short of a recall slot, at the
-intake of every READ_S of its lock entry up to its turn. The ports show pinned
+set was full of pinned and Recalling ways, or short of a recall slot or of
+room for the victim's write, at the intake of every READ_S of its lock entry
+up to its turn. The ports show pinned
 ways only as locked lines, so the scoreboard uses this sufficient condition. A
 READ_S must be granted if its host is not marked and, in every cycle from its
 acceptance to its response:
@@ -1344,8 +1346,8 @@ Every request to a line that is being recalled waits until the recall has
 ended, whatever its opcode, and then goes ahead as if the line had no holder,
 so a changing operation sends no BI of its own. A READ_S of such a line finds
 no filter way, so it is granted only if it reserved another way of the set.
-Requests meet only reservation recalls in this way, because intake is held
-while an extent update's recalls run.
+Requests meet only reservation recalls in this way, because the arbiters
+hold the requests to an extent until its update is done.
 
 Each slice has eight recall slots, shared by reservations and the extent walk.
 
@@ -1355,28 +1357,34 @@ Timeouts
 A BI is requested in the cycle in which its owner or recall asks for its
 BIs, which the ports do not show, and its timeout counts from that cycle, not
 from its transfer. Let q be that cycle and T the value of BI_TIMEOUT when
-the BIs are requested (a value of 0 acts as 1). A BI_ACK transferred in cycle
-q + T - 1 or earlier is the BI's answer. If none has been transferred by then,
-the BI times out in cycle q + T, whether or not the host has taken it. The
-owner or recall then goes ahead as if the host had answered, the host is
-marked, and the timeout is logged and counted (see Registers). A BI_ACK
-transferred later is a stray.
+the BIs are requested (a value of 0 acts as 1). The slice takes the timeout
+of an owner or recall in cycle q + T + 2 if its BIs are not all answered by
+then. A slice takes one timeout a cycle, so when several of its owners and
+recalls reach their timeouts together, each waits a cycle for every one taken
+before it. A BI_ACK transferred before the cycle of the timeout is the BI's
+answer, so one transferred in cycle q + T + 1 or earlier always is. Otherwise
+the BI times out, whether or not the host has taken it. The owner or recall then
+goes ahead as if the host had answered, the host is marked, and the timeout
+is logged and counted (see Registers). A BI_ACK transferred later is a stray.
 
 The testbench can bound q from the ports. For a changing operation, q is at
-least four cycles after the request's acceptance, and for a reservation
-recall at least four cycles after the acceptance of the READ_S that reserved.
-Every BI is first valid at its port in cycle q + 2 or later. Hence, with A
-the acceptance cycle and b the cycle in which the BI is first valid:
+least five cycles after the request's acceptance, and for a reservation
+recall at least five cycles after the acceptance of the READ_S that
+reserved. Every BI is first valid at its port in cycle q + 4 or later. Hence,
+with A the acceptance cycle and b the cycle in which the BI is first valid:
 
-- A BI_ACK transferred in cycle A + T + 3 or earlier is in time, unless
+- A BI_ACK transferred in cycle A + T + 6 or earlier is in time, unless
   another BI has marked the host first.
-- A BI_ACK transferred in cycle b + T - 2 or later is always late.
-- A BI that is never answered shows as a timeout in the registers no earlier
-  than cycle A + T + 7 and no later than cycle b + T + 1.
+- A BI_ACK transferred in cycle b + T - 2 or later is late, unless the
+  timeout waited for others of its slice.
+- A BI that is never answered shows in BI_UNRESP no earlier than cycle
+  A + T + 10 and, unless its timeout waited, no later than cycle b + T + 1.
+  Its ``ERR_BI_TIMEOUT`` record, IRQ_STATUS bit 8 and ``bi_timeout`` count
+  follow one cycle after BI_UNRESP.
 
 On an idle engine these bounds are exact. A changing operation or a READ_S
-that recalls a victim, accepted in cycle 0, requests its BIs in cycle 4, and
-the first BI is valid in cycle 6 with the others following at one per cycle.
+that recalls a victim, accepted in cycle 0, requests its BIs in cycle 5, and
+the first BI is valid in cycle 9 with the others following at one per cycle.
 Under traffic a BI can wait for earlier BIs to the same host, for the other
 slice's BIs to that port and for the slice's one BI per cycle.
 
@@ -1384,13 +1392,13 @@ Unresponsive hosts
 ~~~~~~~~~~~~~~~~~~
 
 A host is marked when one of its BIs times out in either slice. The mark
-shows in BI_UNRESP, the ``ERR_BI_TIMEOUT`` record, IRQ_STATUS bit 8 and the
-``bi_timeout`` counter from the same cycle, called m below. While the host is
-marked:
+shows in BI_UNRESP from a cycle called m below, and in the
+``ERR_BI_TIMEOUT`` record, IRQ_STATUS bit 8 and the ``bi_timeout`` counter
+from cycle m + 1. While the host is marked:
 
-- Every BI still pending for it ends at once, in both slices, as if answered,
-  and the owners and recalls that waited for them go ahead. So one failed host
-  costs one timeout, not one per line.
+- Every BI still pending for it ends by cycle m, in both slices, as if
+  answered, and the owners and recalls that waited for them go ahead. So one
+  failed host costs one timeout, not one per line.
 - It gets no new BIs. The BIs queued for it in the slices are dropped. A BI
   that its port already presents stays valid until it is taken, as the
   valid/ready rules require, so the host can take at most one BI after the
@@ -1426,8 +1434,8 @@ that names a BI that was never sent. A stray is dropped, logged as
 ``ERR_BI_STRAY`` with the host and counted. It never ends a pending BI of
 another generation, so a late answer to one use of a recall slot or lock
 entry cannot end the BI of its next use. A host must return the identifier
-unchanged, and a BI_ACK with ``recall`` set and index[6:3] not zero has an
-unspecified outcome.
+unchanged. A BI_ACK with ``recall`` set and index[6:3] not zero names no
+recall slot and is a stray too.
 
 Lines that meet
 ~~~~~~~~~~~~~~~
@@ -1672,13 +1680,13 @@ errors and for ``ERR_BI_TIMEOUT`` it is the line address << 6, and for
 host that timed out or sent the BI_ACK for classes 8 and 9, and not specified
 for classes 5 to 7.
 
-A slice reports at most one BI error per cycle. When several BIs of a slice
-time out in one cycle, every host among them is marked, and the record gives
-the lowest-numbered one with the line of one of its BIs that timed out. When
-several stray BI_ACKs reach a slice in one cycle, the record gives the
-lowest-numbered host. A stray that reaches a slice in the cycle in which that
-slice reports a timeout is counted but neither logged nor raised in
-IRQ_STATUS.
+A slice reports at most one BI error per cycle. The BIs that time out
+together in a slice belong to one owner or recall, so they are for one line.
+Every host among them is marked, and the record gives the lowest-numbered one
+with that line. When several stray BI_ACKs reach a slice in one cycle, the
+record gives the lowest-numbered host. A stray whose BI_ACK is transferred in
+the cycle before a timeout of its slice is counted but neither logged nor
+raised in IRQ_STATUS, because the timeout is reported in its place.
 
 BI_TIMEOUT is read by each BI request, so a write changes the timeout of BIs
 requested after it and not of those already pending. BI_UNRESP is set by the
@@ -1689,7 +1697,8 @@ Each slice has 22 counters, one per field of ``lam_slice_evt_t`` in
 declaration order, at 4-byte steps from 0x200 + 0x80s. Offsets 0x258 to
 0x27F and 0x2D8 to 0x2FF are unmapped. A counter is 32 bits, wraps, and is
 set by a write. A read whose setup cycle is four or more cycles after the
-block became idle (see Terms) sees every event.
+block became idle (see Terms) sees every event, once the BI events still
+waiting in the slices (below) have been added.
 
 ===  ===================  ==============================================
 i    Counter              Counts
@@ -1719,12 +1728,12 @@ i    Counter              Counts
 15   ``writeback_err``    Writeback attempts with SLVERR or DECERR, first
                           attempts and reissues
 16   ``contained``        Entries into containment (0 or 1)
-17   ``bi_sent``          BIs taken by the host ports
-18   ``bi_timeout``       BIs ended by their timeout, one for each host of
-                          a request that had not answered
-19   ``bi_stray``         Stray BI_ACKs
-20   ``recall``           Recalls started, by reservations and extent
-                          walks
+17   ``bi_sent``          BIs of the slice presented at the host ports
+18   ``bi_timeout``       Hosts marked by the slice's timeouts, one for
+                          each host whose BI timed out
+19   ``bi_stray``         Stray BI_ACKs whose identifier names the slice
+20   ``recall``           Recalls started with hosts to send BIs to, by
+                          reservations and extent walks
 21   ``grant_refused``    ``TR_OP`` records of READ_S with no intake
                           error and grant 0
 ===  ===================  ==============================================
@@ -1732,15 +1741,21 @@ i    Counter              Counts
 Counters 17 to 21 are at offsets 0x244 to 0x254 for slice 0 and 0x2C4 to
 0x2D4 for slice 1. A recall sends one BI to each of its hosts that is not
 marked, all with one slot and generation, so with no host marked each recall
-counted shows at the ports. ``bi_timeout`` and ``bi_stray`` equal the number
-of timeouts and strays when they come one at a time, as in directed tests.
+counted shows at the ports. A host marked by a timeout is counted once,
+and its other BIs that end with the mark are not counted. It can be counted
+by both slices when both time it out before the mark reaches the second.
+A slice can take BIs from several host queues, time out several hosts and
+see several strays in one cycle, but it adds at most one of each to its
+counters a cycle. It keeps a count of those still to be added, so every
+event is counted, a burst a cycle per event later. The count of strays holds
+at most 255, and strays beyond it are not counted.
 
 Events and errors reach the registers a fixed number of cycles after the
 slice sees them. The table gives, for each, the port event it is tied to
 and the first cycle in which a read returns the update. These delays are
-exact, except the bound for ``bi_sent``. An error updates its counter,
-IRQ_STATUS, its ERR_LOG record and ``irq`` in the same cycle, and a timeout
-sets its host's BI_UNRESP bit in that cycle too.
+exact, except that the BI events of a burst follow one a cycle. An error
+updates its counter, IRQ_STATUS, its ERR_LOG record and ``irq`` in the same
+cycle. A timeout sets its host's BI_UNRESP bit one cycle earlier.
 
 .. list-table::
    :header-rows: 1
@@ -1780,17 +1795,20 @@ sets its host's BI_UNRESP bit in that cycle too.
      - Third cycle after it
    * - ``bi_sent``
      - The BI is first valid at its port
-     - Second cycle after it on an idle engine, never later
-   * - ``bi_timeout``, class 8, BI_UNRESP
-     - The timeout (cycle q + T, see Timeouts)
      - Third cycle after it
+   * - BI_UNRESP
+     - The timeout (cycle q + T + 2 or later, see Timeouts)
+     - Third cycle after it
+   * - ``bi_timeout``, class 8
+     - The timeout
+     - Fourth cycle after it
    * - ``bi_stray``, class 9
      - The BI_ACK transfer
-     - Fourth cycle after the transfer
+     - Fifth cycle after the transfer
    * - ``recall``
      - The recall's BI request
-     - Third cycle after it, which is no later than the cycle after its
-       first BI is valid at a port
+     - Second cycle after it, which is no later than the second cycle before
+       its first BI is valid at a port
 
 Intake, the choice of a victim, a set hold, a BI request and a timeout are
 not shown at the ports (see Timeouts for the bounds).
@@ -1849,18 +1867,23 @@ The walk recalls the removed hosts' copies of the extent's lines. Each slice
 stops intake and reads its filter one set per cycle, from set 0, for 512
 cycles (64 in the layout build). For every line of the extent that the filter
 records with a removed host that is not marked, it starts a recall that sends
-BIs with ``recall`` set to those hosts alone. The walk waits at a set when it
-needs a recall slot and all eight are busy, and while a way of the set that
-holds a line of the extent is pinned or Recalling. The second case arises from
-a WRITE miss waiting for its write response, a READ or READ_S miss waiting for
-its poison rewrite, or a reservation recall started before the walk. The walk
-is done when it has passed every set and every recall it started has ended,
-and the slice takes in requests again only then. An update that removes hosts
-therefore costs each slice at least 512 cycles of intake, plus those waits,
-which last up to a BI timeout when a removed host does not answer. Every BI of
-the walk is answered or timed out before the access completes, and a removed
-host keeps no copy of a line of the extent after that unless it is marked. An
-update that removes no host has no walk.
+BIs with ``recall`` set to those hosts alone. A line whose removed hosts are
+all marked loses them from its record without a BI. The walk waits at a set
+when it needs a recall slot and all eight are busy, and while a way of the
+set that holds a line of the extent is pinned. A pinned way arises from a
+WRITE miss waiting for its write response or a READ or READ_S miss waiting
+for its poison rewrite. A way that is Recalling for a reservation is passed
+over, because that recall removes every holder of its line. Once the walk has
+read the last set and started its last recall, the slice takes in requests
+again. The walk is done when every recall of a line of the extent has ended,
+its own and any reservation recall started before it.
+
+An update that removes hosts therefore holds each slice's intake for at least
+512 cycles, plus the waits for pinned ways and for recall slots. A wait for
+a slot lasts up to a BI timeout when a removed host does not answer. Every BI of the walk is
+answered or timed out before the access completes, and a removed host keeps
+no copy of a line of the extent after that unless it is marked. An update
+that removes no host has no walk.
 
 Commit trace
 ------------
@@ -1995,9 +2018,8 @@ Build options
      - READ_S and EVICT get ``ST_REQUEST_ERR``. ``bi_valid`` and
        ``bi_ack_ready`` are held low, so no BI_ACK is ever transferred and a
        host must not present one. Every response and trace record has grant
-       0. BI_TIMEOUT and BI_UNRESP read 0 and ignore writes, without an
-       error. Log classes 8 and 9 stay clear, and counters 17 to 21 count
-       nothing but can be written like the others
+       0. The BI registers, log classes and counters are left out (see
+       Registers)
 
 The default build has all options on and the minimal build all off.
 The tested builds also turn each option off alone (the build without LAM_BI
