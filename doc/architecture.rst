@@ -987,17 +987,18 @@ Units
    * - lam_bi_trk
      - BI tracker of one slice. 136 sources (128 lock entries and 8 recall
        slots), each with a line, an 8-bit to-send mask, an 8-bit pending
-       mask, a generation bit and a timeout counter. It picks one BI per
-       cycle into small per-host queues toward the ports, matches BI_ACKs by
-       identifier, runs the timeouts and reports each source done
+       mask, a generation bit and a stored deadline. It picks one BI per
+       cycle through a load stage into two-entry host queues toward the
+       ports, matches BI_ACKs by identifier, takes one timeout a cycle and
+       reports each source done
    * - lam_lock
      - Each entry gains the line's holder state while the line is locked: a
        hit flag and way, the holder mask, a reservation flag, a recall wait
        (with the recall slot) and a BI wait
    * - lam_hport
      - Per host, a BI output register fed from both slices' queues in turn,
-       and the BI_ACK input, held ready outside reset, steered to the slice
-       named in the identifier
+       and a BI_ACK input register, held ready outside reset, steered to the
+       slice named in the identifier
    * - lam_csr
      - BI_TIMEOUT and BI_UNRESP registers, five new counters per slice and
        two error classes. The unresponsive mask goes to both slices
@@ -1085,8 +1086,10 @@ answered ST_OK with zero data. The grant travels with the slot to the
 response and the trace record.
 
 When a lock entry frees, its holder mask is written back to its way with the
-line's tag, and the way is unpinned. The write is dropped if the way no
-longer holds that line, and an empty mask invalidates the way.
+line's tag, and the way is unpinned. The write compares no tag. A pinned way
+is never retagged, so it still holds the entry's line, and the write is made
+only while the way is valid, pinned and not Recalling. An empty mask
+invalidates the way.
 
 Recalls
 ~~~~~~~
@@ -1101,35 +1104,55 @@ BI tracking and timeouts
 
 A BI identifier is the slice, a recall flag, the lock entry or recall slot,
 and the source's generation bit, which flips each time the source asks for
-BIs. A source asks at most once at a time. Its timeout counter loads
-BI_TIMEOUT when it asks, which is the cycle its BIs count as queued. When a
-counter reaches zero every host still pending on that source has timed out:
-lam_bi_trk reports the hosts to lam_csr, which marks them in BI_UNRESP, logs
-ERR_BI_TIMEOUT with the host and line, and counts the event.
+BIs. A source asks at most once at a time. Instead of a down-counter per
+source, the tracker keeps a free-running 16-bit cycle count and stores, at
+the request, the count plus BI_TIMEOUT as the source's deadline, so idle
+sources toggle no flops. A busy source whose deadline equals the count is
+flagged expired, and a timeout stage takes one expired source a cycle, in
+turn, two cycles after the deadline at the earliest. Every host still unsent
+or pending on that source, less one answered in that cycle, then times out.
+The tracker reports the hosts to lam_csr, which marks them in BI_UNRESP, logs
+ERR_BI_TIMEOUT with the lowest host and the line, and counts them.
 
-When a host is marked, both slices clear its column in every to-send and
-pending mask. No further BI is sent to it, its bit is dropped from every
-holder mask as the mask is read, and its READ_S is not granted and reserves
-nothing. A BI_ACK whose identifier names no pending BI of that host (a late
-one, a stray one, or one with the old generation) is dropped, logged as
-ERR_BI_STRAY and counted.
+The slice that times a host out treats it as marked at once and holds that
+mark until BI_UNRESP shows it. The other slice sees the mark with BI_UNRESP.
+A marked host's column is cleared in every to-send and pending mask and its
+host queue is emptied. No further BI is sent to it, its bit is dropped from
+every holder mask as the mask is read, and its READ_S is not granted and
+reserves nothing. A BI_ACK whose identifier names no pending BI of that host
+that the port has taken (a late one, a stray one, or one with the old
+generation) is dropped, logged as ERR_BI_STRAY and counted.
 
 Each slice sends at most one BI per cycle. The tracker picks a host in turn
-among those whose queue has room, then the first source with a BI to send to
-it. A host that stops taking BIs fills only its own queue, and its pending
-sources still time out.
+among those whose queue has room, counting the BI in the load stage, and
+then a source in turn among those with a BI for that host. A host that stops
+taking BIs fills only its own queue, and its pending sources still time out.
+
+A cycle can take BIs from several host queues, time out several hosts and
+see several strays, but each event output pulses once a cycle. The tracker
+therefore keeps an 8-bit count per event of those not yet pulsed, so the
+counters get every event, a few cycles late. The stray count saturates.
 
 Extent walk
 ~~~~~~~~~~~
 
 An extent write that clears host bits starts, after the drain, a walk of each
-slice's filter. The walk takes the filter's read port from intake, one set per
-cycle, so intake holds for LAM_SFILT_SETS cycles and for any wait on a recall
-slot. Every valid way whose line is in the extent and whose mask has a
-removed host gets a recall of the removed hosts alone. The slice reports the
-walk done once every recall it started has ended, and lam_xtbl then writes
-the extent. No line of the extent is locked during the walk, because the
-drain has emptied them and the arbiter holds new requests to the extent.
+slice's filter. The walk takes the filter's read port in the cycles that
+intake leaves free, one set per cycle, and holds intake while it reads, so
+intake holds for LAM_SFILT_SETS cycles and for any wait on a recall slot.
+Every valid way that is neither pinned nor Recalling, whose line is in the
+extent and whose mask has a removed host, gets a recall of the removed hosts
+alone. A one-entry buffer holds the way found until its recall starts, and
+the walk then reads that set again. Once every set is read, intake resumes,
+and the slice reports the walk done when no recall slot holds a line of the
+extent, its own or a reservation's. lam_xtbl then writes the extent.
+
+The walk skips pinned ways. After the drain a line of the extent can still be
+locked by a WRITE miss waiting for its write response or by a READ or READ_S
+miss waiting for its poison rewrite. Its entry writes its mask back when it
+frees, removed hosts included, so such a host keeps its copy. The interface
+specification has the walk wait for the pin, and this gap is a known
+weakness of the RTL.
 
 Reset and build option
 ~~~~~~~~~~~~~~~~~~~~~~
