@@ -1284,9 +1284,9 @@ A BI first valid at a port in cycle b is checked against the state computed
 from every record of its slice that is on the trace port by cycle b + 4 and
 every BI_ACK transferred before cycle b. A BI can precede by up to four cycles
 the record of the READ_S that made its host a holder, because the next owner
-of the line may ask for its BIs as soon as that READ_S's slot issues. A BI to any
-other host, or for a line of the other slice, is an error. At most one BI for
-a given line is pending for a given host at a time.
+of the line may ask for its BIs as soon as that READ_S's slot issues. A BI to
+any other host, or for a line of the other slice, is an error. At most one BI
+for a given line is pending for a given host at a time.
 
 The grant bit
 ~~~~~~~~~~~~~
@@ -1316,10 +1316,9 @@ Grant 0 is therefore allowed only for a READ_S of a host that was marked at
 its turn or at its intake, or one whose line was not in the filter and whose
 set was full of pinned and Recalling ways, or short of a recall slot or of
 room for the victim's write, at the intake of every READ_S of its lock entry
-up to its turn. The ports show pinned
-ways only as locked lines, so the scoreboard uses this sufficient condition. A
-READ_S must be granted if its host is not marked and, in every cycle from its
-acceptance to its response:
+up to its turn. The ports show pinned ways only as locked lines, so the
+scoreboard uses this sufficient condition. A READ_S must be granted if its
+host is not marked and, in every cycle from its acceptance to its response:
 
 - no request to another line of its filter set in its slice is accepted and
   unanswered, and no poison rewrite of such a line waits for its write
@@ -1363,9 +1362,10 @@ then. A slice takes one timeout a cycle, so when several of its owners and
 recalls reach their timeouts together, each waits a cycle for every one taken
 before it. A BI_ACK transferred before the cycle of the timeout is the BI's
 answer, so one transferred in cycle q + T + 1 or earlier always is. Otherwise
-the BI times out, whether or not the host has taken it. The owner or recall then
-goes ahead as if the host had answered, the host is marked, and the timeout
-is logged and counted (see Registers). A BI_ACK transferred later is a stray.
+the BI times out, whether or not the host has taken it. The owner or recall
+then goes ahead as if the host had answered, the host is marked, and the
+timeout is logged and counted (see Registers). A BI_ACK transferred later is a
+stray.
 
 The testbench can bound q from the ports. For a changing operation, q is at
 least five cycles after the request's acceptance, and for a reservation
