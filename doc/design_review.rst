@@ -194,7 +194,7 @@ is added here with the change that fixes it.
        way and waits for the recall's end. The way passes only to the line
        that reserved it. Every mask write carries the line's tag and is
        dropped when the way holds another line.
-     - Test ``bi_recalling_line``, *open*
+     - Test ``bi_recalling_line``
    * - R12
      - Recall slot 3 sends a BI for V1 to host 6, which times out. The slot
        is reused to recall V2, also held by host 6, with the same identifier.
@@ -204,7 +204,7 @@ is added here with the change that fixes it.
      - BI identifiers carry a generation bit that flips with each use of
        the lock entry or slot. A host that times out is marked and gets no
        further BIs, so at most one late BI_ACK per host can be in flight.
-     - Test ``bi_late_ack``, *open*
+     - Test ``bi_late_ack``
    * - R13
      - Host 3 posts to line A in cache entry e. e is evicted and refilled
        with line B before A's write response returns SLVERR. The failure
@@ -241,9 +241,9 @@ is added here with the change that fixes it.
        the LRU state are in flops, and filter writes go through a bypassed
        queue. The extent walk takes intake cycles, which the specification
        states.
-     - Test ``bi_reserve_behind_write``, *open*
+     - Test ``bi_reserve_behind_write``
 
-The tests of R11, R12, R14 and R15 are still to be written. The cases B1 to
-B7 of the back-invalidation protocol model, with the directed tests they
-call for, are in the note "Protocol model check", section "Back-invalidation
-model".
+The test of R14 is written and still fails, so the case stays open. The
+cases B1 to B7 of the back-invalidation protocol model, with the directed
+tests they call for, are in the note "Protocol model check", section
+"Back-invalidation model".
