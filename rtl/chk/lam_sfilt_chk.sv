@@ -52,6 +52,9 @@ module lam_sfilt_chk
     input logic                                     end_valid,
     input logic [RECALL_IDX_W-1:0]                  end_slot,
     input logic                                     walk_start,
+    input logic [        WAYS-1:0]                  walk_locked,
+    input logic                                     buffer_load,
+    input logic [         SET_W:0]                  walk_set_q,
     input logic [       SET_W-1:0]                  buffer_set_q,
     input logic [ SFILT_WAY_W-1:0]                  buffer_way_q,
     input logic                                     intake_sfilt_pin_valid,
@@ -330,13 +333,10 @@ module lam_sfilt_chk
   assert property (walk_start |-> valid_q[buffer_set_q][buffer_way_q]
       && !pinned_q[buffer_set_q][buffer_way_q] && !recalling_q[buffer_set_q][buffer_way_q]);
 
-  // No line of the extent is locked during the walk.
-  for (genvar way = 0; way < WAYS; way++) begin : gen_walk
-    walk_extent_unlocked_a :
-    assert property (row_walk_q && row_valid[way] && row_pinned[way]
-        && (row_view[way].tag[TAG_BITS-1-:EXTENT_W] == xtbl_sfilt_walk_extent)
-        |-> (row_view[way].holders & xtbl_sfilt_walk_hosts) == '0);
-  end
+  // A locked line of the extent holds the walk at its set until it frees.
+  walk_waits_for_lock_a :
+  assert property (row_walk_q && (walk_locked != '0) && !buffer_load
+      |=> walk_set_q == {1'b0, $past(row_set_q)});
 
   // KNOWN CONTROL
   control_known_a :
@@ -404,6 +404,9 @@ bind lam_sfilt lam_sfilt_chk #(
     .end_valid                    (end_valid),
     .end_slot                     (end_slot),
     .walk_start                   (walk_start),
+    .walk_locked                  (walk_locked),
+    .buffer_load                  (buffer_load),
+    .walk_set_q                   (walk_set_q),
     .buffer_set_q                 (buffer_set_q),
     .buffer_way_q                 (buffer_way_q),
     .intake_sfilt_pin_valid       (intake_sfilt_pin_valid),

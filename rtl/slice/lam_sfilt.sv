@@ -417,20 +417,30 @@ module lam_sfilt
   // a removed host goes to the buffer, and the walk reads that set again
   // after the buffer has started its recall. A row that finds the buffer
   // full is dropped, as its set comes after the buffer's.
+  //
+  // A line of the extent can still be locked after the drain (a WRITE miss
+  // waiting for its write response, a miss waiting for its poison rewrite),
+  // and its mask then lives in the lock entry. The walk reads such a set
+  // again until the entry has freed and written the mask back.
   logic [WAYS-1:0] walk_match;
+  logic [WAYS-1:0] walk_locked;
   logic [SFILT_WAY_W-1:0] walk_way;
   logic buffer_load;
+  logic walk_again;
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
       walk_match[way] = row_valid[way] && !row_pinned[way] && !row_recalling[way]
           && (row_word[way].tag[TAG_BITS-1-:EXTENT_W] == xtbl_sfilt_walk_extent)
           && ((row_word[way].holders & xtbl_sfilt_walk_hosts) != '0);
+      walk_locked[way] = row_valid[way] && row_pinned[way] && !row_recalling[way]
+          && (row_word[way].tag[TAG_BITS-1-:EXTENT_W] == xtbl_sfilt_walk_extent);
     end
   end
 
   assign walk_way = first_way(walk_match);
   assign buffer_load = row_walk_q && !buffer_valid_q && (walk_match != '0);
+  assign walk_again = row_walk_q && !buffer_load && (walk_locked != '0);
 
   // WALK RECALL
   // Any change to the buffer's set drops the buffer, and the set is read
@@ -647,7 +657,7 @@ module lam_sfilt
       walk_state_q <= walk_state_next;
       if (walk_state_q == WALK_IDLE) begin
         walk_set_q <= '0;
-      end else if (buffer_load) begin
+      end else if (buffer_load || walk_again) begin
         walk_set_q <= {1'b0, row_set_q};
       end else if (walk_read) begin
         walk_set_q <= walk_set_q + 1'b1;
