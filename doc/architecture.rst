@@ -428,7 +428,7 @@ Request writes (WRITE misses and poison rewrites) do not enter the FIFO.
 They wait in a write queue of their own until a request write slot is free,
 so that a FIFO head never has to wait for a write slot. The queue holds
 the same records as the FIFO without the cache entry, and it is as deep as
-the FIFO (128 entries of 23 bits per slice), because every lock entry can be
+the FIFO (128 entries of 24 bits per slice), because every lock entry can be
 a waiting request write. Its head is offered to D0 only when a request slot
 is free and, for a poison rewrite, no rewrite hold is on. The offer depends
 on flops alone, so the select in front of the cache-state read becomes a
@@ -987,17 +987,18 @@ Units
    * - lam_bi_trk
      - BI tracker of one slice. 136 sources (128 lock entries and 8 recall
        slots), each with a line, an 8-bit to-send mask, an 8-bit pending
-       mask, a generation bit and a timeout counter. It picks one BI per
-       cycle into small per-host queues toward the ports, matches BI_ACKs by
-       identifier, runs the timeouts and reports each source done
+       mask, a generation bit and a stored deadline. It picks one BI per
+       cycle through a load stage into two-entry host queues toward the
+       ports, matches BI_ACKs by identifier, takes one timeout a cycle and
+       reports each source done
    * - lam_lock
      - Each entry gains the line's holder state while the line is locked: a
        hit flag and way, the holder mask, a reservation flag, a recall wait
        (with the recall slot) and a BI wait
    * - lam_hport
      - Per host, a BI output register fed from both slices' queues in turn,
-       and the BI_ACK input, held ready outside reset, steered to the slice
-       named in the identifier
+       and a BI_ACK input register, held ready outside reset, steered to the
+       slice named in the identifier
    * - lam_csr
      - BI_TIMEOUT and BI_UNRESP registers, five new counters per slice and
        two error classes. The unresponsive mask goes to both slices
@@ -1019,6 +1020,15 @@ sees every write made before it.
 When the request allocates a lock entry, the entry copies the lookup: hit
 and way (and the way is pinned), or the recall slot to wait for. When it
 appends, the entry already holds the line's state and the lookup is unused.
+
+The row is read for the request that will be in Intake 2 in the next cycle.
+A request held in Intake 2 by a full lock set reads its row again in every
+cycle, so the result it allocates with is one cycle old at most. A line can
+be allocated again in the cycle in which its old entry frees, and its lookup
+was then read before the old entry's mask went back to the filter. The new
+entry therefore takes the old entry's hit, way and mask, and the write-back
+and the pin are left out, so the way stays pinned throughout. A recall that
+ends in the cycle of the lookup that reports it is not waited for.
 
 A READ_S whose host is not marked reserves a way at intake if its lock entry
 has neither a hit nor a reservation. The reservation takes an invalid way, or
@@ -1049,16 +1059,37 @@ When the wait ends, the owner is routed as it would have been: to the ready
 FIFO if its line is cached, else to the miss queue. An owner that needs no
 wait is routed in the same cycle as before, so no hit path gains a cycle.
 
+A waiting owner is kept as the entry's next owner, and the entry is marked
+parked. At a handoff the lock simply stays with the entry, and a new owner at
+Intake 3 moves into the entry's next field as if it had been appended to an
+entry without owner. Each entry works out from its own flops whether its
+next owner must wait, so a route selects one bit by lock index, in parallel
+with the select of the next owner's record. Two changes of the same cycle
+are added after that select: a READ_S granted by the final slot that hands
+over, and a reservation that Intake 3 has just seen start a recall. A parked
+entry asks lam_bi_trk for BIs once its recall wait is over, one entry per
+cycle by round robin. One parked entry per cycle whose wait has ended goes
+back into the release queue, which hands it over after it checks the wait
+once more. A wait that turns out to be empty, for instance after an EVICT of
+the last holder or a host marked in the same cycle, costs only that round
+trip. An owner whose line was Evicting or Filling at Intake 3 keeps that fact
+in its entry while it waits, so a WRITE still goes to the miss queue.
+
 READ_S and EVICT are owners like any other. A READ_S slot is a READ slot.
 At its D0 it is granted if its host is not marked and the entry has a hit or
 a completed reservation, and then its host is added to the entry's mask and
-the entry has a hit. EVICT takes a slot that reads nothing, removes its host
-from the mask at D0, and is answered ST_OK with zero data. The grant travels
-with the slot to the response and the trace record.
+the entry has a hit. A READ_S miss is granted at its read return slot, also
+when the return carries an error. EVICT always goes to the ready FIFO, even
+when its line is not cached, and its slot (SLOT_DROP) reads nothing, needs no
+spacing and makes no fold. It removes its host from the mask at D0 and is
+answered ST_OK with zero data. The grant travels with the slot to the
+response and the trace record.
 
 When a lock entry frees, its holder mask is written back to its way with the
-line's tag, and the way is unpinned. The write is dropped if the way no
-longer holds that line, and an empty mask invalidates the way.
+line's tag, and the way is unpinned. The write compares no tag. A pinned way
+is never retagged, so it still holds the entry's line, and the write is made
+only while the way is valid, pinned and not Recalling. An empty mask
+invalidates the way.
 
 Recalls
 ~~~~~~~
@@ -1073,35 +1104,55 @@ BI tracking and timeouts
 
 A BI identifier is the slice, a recall flag, the lock entry or recall slot,
 and the source's generation bit, which flips each time the source asks for
-BIs. A source asks at most once at a time. Its timeout counter loads
-BI_TIMEOUT when it asks, which is the cycle its BIs count as queued. When a
-counter reaches zero every host still pending on that source has timed out:
-lam_bi_trk reports the hosts to lam_csr, which marks them in BI_UNRESP, logs
-ERR_BI_TIMEOUT with the host and line, and counts the event.
+BIs. A source asks at most once at a time. Instead of a down-counter per
+source, the tracker keeps a free-running 16-bit cycle count and stores, at
+the request, the count plus BI_TIMEOUT as the source's deadline, so idle
+sources toggle no flops. A busy source whose deadline equals the count is
+flagged expired, and a timeout stage takes one expired source a cycle, in
+turn, two cycles after the deadline at the earliest. Every host still unsent
+or pending on that source, less one answered in that cycle, then times out.
+The tracker reports the hosts to lam_csr, which marks them in BI_UNRESP, logs
+ERR_BI_TIMEOUT with the lowest host and the line, and counts them.
 
-When a host is marked, both slices clear its column in every to-send and
-pending mask. No further BI is sent to it, its bit is dropped from every
-holder mask as the mask is read, and its READ_S is not granted and reserves
-nothing. A BI_ACK whose identifier names no pending BI of that host (a late
-one, a stray one, or one with the old generation) is dropped, logged as
-ERR_BI_STRAY and counted.
+The slice that times a host out treats it as marked at once and holds that
+mark until BI_UNRESP shows it. The other slice sees the mark with BI_UNRESP.
+A marked host's column is cleared in every to-send and pending mask and its
+host queue is emptied. No further BI is sent to it, its bit is dropped from
+every holder mask as the mask is read, and its READ_S is not granted and
+reserves nothing. A BI_ACK whose identifier names no pending BI of that host
+that the port has taken (a late one, a stray one, or one with the old
+generation) is dropped, logged as ERR_BI_STRAY and counted.
 
 Each slice sends at most one BI per cycle. The tracker picks a host in turn
-among those whose queue has room, then the first source with a BI to send to
-it. A host that stops taking BIs fills only its own queue, and its pending
-sources still time out.
+among those whose queue has room, counting the BI in the load stage, and
+then a source in turn among those with a BI for that host. A host that stops
+taking BIs fills only its own queue, and its pending sources still time out.
+
+A cycle can take BIs from several host queues, time out several hosts and
+see several strays, but each event output pulses once a cycle. The tracker
+therefore keeps an 8-bit count per event of those not yet pulsed, so the
+counters get every event, a few cycles late. The stray count saturates.
 
 Extent walk
 ~~~~~~~~~~~
 
 An extent write that clears host bits starts, after the drain, a walk of each
-slice's filter. The walk takes the filter's read port from intake, one set per
-cycle, so intake holds for LAM_SFILT_SETS cycles and for any wait on a recall
-slot. Every valid way whose line is in the extent and whose mask has a
-removed host gets a recall of the removed hosts alone. The slice reports the
-walk done once every recall it started has ended, and lam_xtbl then writes
-the extent. No line of the extent is locked during the walk, because the
-drain has emptied them and the arbiter holds new requests to the extent.
+slice's filter. The walk takes the filter's read port in the cycles that
+intake leaves free, one set per cycle, and holds intake while it reads, so
+intake holds for LAM_SFILT_SETS cycles and for any wait on a recall slot.
+Every valid way that is neither pinned nor Recalling, whose line is in the
+extent and whose mask has a removed host, gets a recall of the removed hosts
+alone. A one-entry buffer holds the way found until its recall starts, and
+the walk then reads that set again. Once every set is read, intake resumes,
+and the slice reports the walk done when no recall slot holds a line of the
+extent, its own or a reservation's. lam_xtbl then writes the extent.
+
+The walk skips pinned ways. After the drain a line of the extent can still be
+locked by a WRITE miss waiting for its write response or by a READ or READ_S
+miss waiting for its poison rewrite. Its entry writes its mask back when it
+frees, removed hosts included, so such a host keeps its copy. The interface
+specification has the walk wait for the pin, and this gap is a known
+weakness of the RTL.
 
 Reset and build option
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -91,7 +91,12 @@ DV_TESTS := \
   flush_failure_before_wait_early \
   flush_failure_reported_once_early \
   strided_read_misses \
-  host_queue_other_slice
+  host_queue_other_slice \
+  bi_checker bi_random bi_random_early bi_random_errors \
+  target_read_s_hit target_read_s_stream bi_write_eight_holders bi_hot_line_readers \
+  bi_recalling_line bi_late_ack bi_unresponsive_host bi_reserve_behind_write bi_self bi_set_pinned \
+  bi_host_late_never bi_stray_ack bi_extent_revoke bi_reset_recall bi_recall_write_wait bi_response_order \
+  bi_evict_outstanding bi_corner_cases
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test and the random starts,
@@ -100,7 +105,7 @@ DV_RANDOM_START := random_mix reset_traffic
 DV_OPTION_TESTS := smoke random_mix fetching_ops posted_ops request_errors issue_distance_fp reset_traffic \
   registers target_accuracy
 
-DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128
+DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128 no_bi
 DV_BUILDS = $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),$(BUILD))
 DV_OUT := build/dv
 DV_KNOWN := dv/tests/known_issues.txt
