@@ -613,6 +613,19 @@ otherwise free. The lock entry of a reservation is free as well, since no
 property needs one reservation an entry. Nor is it assumed that no line of
 the extent is locked during a walk.
 
+The slice as merged does not keep the first reservation rule. With the
+filter connected to the intake and the lock table, the top-level tests
+``bi_recalling_line`` and ``bi_random`` (default build, seed 1) report
+``reserve_after_miss_m``: a READ_S reserves a way for a line that its lookup
+found Recalling. In ``bi_random`` this is followed in slice 1 by
+``row_line_in_one_way_a`` (ways 6 and 7 of one row hold one line, for at
+least 18 cycles) and by ``hit_way_holds_line_a`` of ``lam_lock_chk``. Both
+tests still report PASS, because the testbench does not fail a run on a
+checker's failure. The proof below holds only under the rule, so it does not
+yet cover the filter as the slice drives it. Either the intake must not
+reserve for a Recalling line, or the property must allow a second way for a
+line whose way is Recalling and the proof must be run without the rule.
+
 In simulation the checker states the pin, release, tracker and walk rules as
 assertions on the unit's inputs (``pin_hit_way_a``, ``pin_or_reserve_a``,
 ``release_same_line_a``, ``recall_done_after_offer_a``,
@@ -711,6 +724,12 @@ one cycle, two writes in one way's queue, a reservation refused with every
 way pinned or Recalling, and a reservation taken at once while all eight
 ways of set 0 are valid.
 
+Both runs were made on the filter as it was before the walk learned to hold
+at a set with a locked line of the extent. That change touches only the
+walk's set counter, which no property or induction assertion reads, but the
+proof was not run again on it to the end: the run on the merged unit was
+started and had not finished when this note was written.
+
 Before the prove task closed, a bounded check of the same properties
 without the induction assertions passed from reset to depth 10 (cycles 0 to
 9) and was then stopped, since the induction covers it. That check is not in
@@ -722,12 +741,14 @@ Not proved here:
   to three different sets, so with two sets a queue holds at most two. The
   bound of three is proved, but the case that meets it is not reached.
 * The walk's end: that every line of the extent with a removed host is
-  recalled, and that the walk reports done only after its recalls end.
-  ``walk_extent_unlocked_a`` states a rule of the slice and is not assumed.
+  recalled, that the walk holds at a set while a line of the extent is
+  locked there (``walk_waits_for_lock_a`` in simulation), and that it
+  reports done only after its recalls end.
 * The choice among valid candidates (the pseudo-LRU order) and the recall
   event output.
-* The assumptions. The lock table and intake are not yet connected to the
-  filter, so only the unit testbench, whose model keeps them, checks them.
+* The assumptions. They are not proved of the intake and the lock table.
+  The checker states them, so the unit testbench and the top-level tests
+  check them in simulation.
 
 BI tracker
 ----------
