@@ -378,7 +378,7 @@ class lam_bi_copies;
       int unsigned missed = 0;
       reads_compared++;
       if (change_cycles.exists(check.line)) begin
-        foreach (change_cycles[check.line][i]) begin
+        for (int i = 0; i < change_cycles[check.line].size(); i++) begin
           if (change_cycles[check.line][i] > check.copy.since && change_cycles[check.line][i] <= check.cycle + SlotToRecord)
             missed++;
         end
