@@ -70,8 +70,8 @@ class lam_bi_copies;
   // so a BI taken within RecordLead cycles of a record may belong to the
   // next change. A change record follows its BI_ACKs by AckToRecord cycles
   // or more.
-  localparam int unsigned RecordLead = 7;
-  localparam int unsigned AckToRecord = 10;
+  localparam int unsigned RecordLead = 4;
+  localparam int unsigned AckToRecord = 16;
   typedef struct {
     int unsigned host;
     bit recall;

@@ -707,8 +707,9 @@ class bi_stray_ack_test extends lam_bi_test;
     clear_log(ERR_BI_STRAY);
     write_reg(REG_IRQ_STATUS, 32'h200);
 
-    // A BI_ACK with the pending BI's source and the other generation ends
-    // nothing: the WRITE still waits for the real answer.
+    // BI_ACKs with the pending BI's source and the other generation, with
+    // another lock entry, and with a recall index above the slots end
+    // nothing. The WRITE still waits for the real answer.
     line = filter_line(0, 400);
     share(0, line);
     answer_after(0, 200, 200);
@@ -721,13 +722,18 @@ class bi_stray_ack_test extends lam_bi_test;
     wrong = bi.id;
     wrong.index = bi.id.index ^ 1;
     env.hosts[0].push_stray_ack(wrong, 10);
+    wrong = '0;
+    wrong.slice = bi.id.slice;
+    wrong.recall = 1'b1;
+    wrong.index = 7'h48;
+    env.hosts[0].push_stray_ack(wrong, 15);
     wait_done(write, 2000);
     check(!write.traced || write.trace_cycle > ack_cycle(0, line),
           $sformatf("WRITE of line 0x%0h took effect at %0d, before the real BI_ACK at %0d", line, write.trace_cycle,
                     ack_cycle(0, line)));
     wait_quiet();
     bi_counter(CounterBiStray, strays);
-    check(strays == 3, $sformatf("bi_stray counts %0d after three stray BI_ACKs", strays));
+    check(strays == 4, $sformatf("bi_stray counts %0d after four stray BI_ACKs", strays));
     expect_log(ERR_BI_STRAY, 1'b1, 0, 0, "BI_ACKs of the wrong source or generation");
 
     // A late BI_ACK after its BI timed out
@@ -744,7 +750,7 @@ class bi_stray_ack_test extends lam_bi_test;
     wait_quiet();
     bi_counter(CounterBiStray, strays);
     bi_counter(CounterBiTimeout, timeouts);
-    check(strays == 4, $sformatf("bi_stray counts %0d after the late BI_ACK, expected 4", strays));
+    check(strays == 5, $sformatf("bi_stray counts %0d after the late BI_ACK, expected 5", strays));
     check(timeouts == 1, $sformatf("bi_timeout counts %0d, expected 1", timeouts));
     expect_unresp(8'h01, "late host");
   endtask
