@@ -70,8 +70,8 @@ class lam_bi_copies;
   // so a BI taken within RecordLead cycles of a record may belong to the
   // next change. A change record follows its BI_ACKs by AckToRecord cycles
   // or more.
-  localparam int unsigned RecordLead = 7;
-  localparam int unsigned AckToRecord = 10;
+  localparam int unsigned RecordLead = 4;
+  localparam int unsigned AckToRecord = 16;
   typedef struct {
     int unsigned host;
     bit recall;
@@ -378,7 +378,7 @@ class lam_bi_copies;
       int unsigned missed = 0;
       reads_compared++;
       if (change_cycles.exists(check.line)) begin
-        foreach (change_cycles[check.line][i]) begin
+        for (int i = 0; i < change_cycles[check.line].size(); i++) begin
           if (change_cycles[check.line][i] > check.copy.since && change_cycles[check.line][i] <= check.cycle + SlotToRecord)
             missed++;
         end
