@@ -242,8 +242,9 @@ the ports show.
        options
    * - Idle
      - No request accepted at a host port and not yet answered there, no BI
-       presented or waiting to be presented, no BI pending its BI_ACK or
-       timeout, no AXI transaction outstanding and no APB access in progress
+       presented or waiting to be presented (a BI that a marked host leaves
+       untaken does not count), no BI pending its BI_ACK or timeout, no AXI
+       transaction outstanding and no APB access in progress
 
 Host requests and responses
 ---------------------------
@@ -1225,8 +1226,9 @@ model of the testbench keeps them.
 - A READ_S response with the grant bit clear is used once and not kept.
 - A host may drop a copy at any time without telling the engine, or by
   sending EVICT. It drops the copy when it sends the EVICT, and it uses once,
-  and does not keep, the response of every READ_S of that line that it sent
-  before the EVICT and that has not been answered when the EVICT is sent.
+  and does not keep, the response of every READ_S of that line that was
+  accepted before the EVICT and has not been answered when the EVICT is
+  accepted.
   EVICT is legal whether or not the host holds the line.
 - A copy holds the line's value as the READ_S read it, and it stays correct
   until a BI for the line arrives. A host's own changing operation on the
@@ -1263,8 +1265,10 @@ After the wait the line has no holder. A READ_S that takes effect later in
 the lock order records its host again. The checker can therefore require, at
 the ``TR_OP`` record of every changing operation, that no host that is not
 marked holds a copy of the line or has a granted READ_S response of it in
-flight that it will keep, and that every use of a copy read the line's value
-as the trace stood at the time of the use.
+flight that it will keep. A copy keeps the data and poison of its READ_S
+record, and no change record of the line lies between that record and a use
+of the copy. Poison that the line gains later from a memory or ECC error sends
+no BI, so a copy can be older than the line's poison bit.
 
 A BI may reach a host that no longer holds the line, because the host dropped
 the copy silently, used a READ_S response once, or sent an EVICT that is
@@ -1279,6 +1283,9 @@ slice and the BI channels:
   ``TR_OP`` record of a changing operation on L (for every host), and when a
   BI for L to h with ``recall`` set ends (its BI_ACK is transferred, it times
   out, or h is marked).
+- When h is marked it stops being a recorded holder of every line. After its
+  mark is cleared it may still get BIs for lines it held before the mark
+  (see Unresponsive hosts), and those BIs are permitted too.
 
 A BI first valid at a port in cycle b is checked against the state computed
 from every record of its slice that is on the trace port by cycle b + 4 and
