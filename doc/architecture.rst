@@ -1039,6 +1039,18 @@ READ_S reserves nothing. The reservation, the pin of an allocation and a
 lookup in one cycle see each other's changes, because every change to the
 flops is made in one stage and the RAM writes go through the bypassed queue.
 
+Each way has a write queue of four, and a write that can wait (a reservation
+taken at once or a recall end) is queued only while its way's queue holds at
+most one write. The victim is therefore chosen among the candidate ways whose
+queue has room, and among all candidates only when none has room, in which
+case a victim without holders is refused. Reservations land on the first
+invalid way of their sets, so without this choice a busy queue of way 0
+refused READ_S that the specification requires to be granted. At most three
+writes are queued per cycle in all, and every queue that holds a write drains
+one a cycle, so the queues never hold the sixteen writes that would leave no
+way with room. A set whose eight ways are all candidates therefore never
+refuses a victim without holders.
+
 Owners and holders
 ~~~~~~~~~~~~~~~~~~
 

@@ -42,6 +42,8 @@ module lam_sfilt_chk
     input logic [        WAYS-1:0][     WORD_W-1:0] row_word,
     input logic [        WAYS-1:0]                  hit_ways,
     input logic [        WAYS-1:0]                  candidate,
+    input logic [        WAYS-1:0]                  room,
+    input logic [        WAYS-1:0]                  pool,
     input logic [ SFILT_WAY_W-1:0]                  victim_way,
     input logic                                     reserve_take,
     input logic                                     reserve_recall,
@@ -222,9 +224,26 @@ module lam_sfilt_chk
   assert property (reserve_take || reserve_recall |-> candidate[victim_way]
       && !pinned_q[row_set_q][victim_way] && !recalling_q[row_set_q][victim_way]);
 
+  // The victim comes from the candidates whose queue has room, if any.
+  victim_pool_a :
+  assert property (row_lookup_q |->
+      pool == (((candidate & room) != '0) ? (candidate & room) : candidate));
+
+  victim_in_pool_a :
+  assert property (reserve_take || reserve_recall |-> pool[victim_way]);
+
   victim_invalid_first_a :
   assert property ((reserve_take || reserve_recall)
-      && ((candidate & ~valid_q[row_set_q]) != '0) |-> !valid_q[row_set_q][victim_way]);
+      && ((pool & ~valid_q[row_set_q]) != '0) |-> !valid_q[row_set_q][victim_way]);
+
+  // With a candidate that has room and a free recall slot, a reservation is
+  // never refused.
+  reserve_not_refused_a :
+  assert property (row_lookup_q && intake_sfilt_reserve_valid && (hit_ways == '0)
+      && ((candidate & room) != '0) && (slot_busy_q != '1) |-> reserve_take || reserve_recall);
+
+  take_has_room_a :
+  assert property (reserve_take |-> room[victim_way]);
 
   reserve_without_hit_a :
   assert property (reserve_take || reserve_recall |-> hit_ways == '0);
@@ -394,6 +413,8 @@ bind lam_sfilt lam_sfilt_chk #(
     .row_word                     (row_word),
     .hit_ways                     (hit_ways),
     .candidate                    (candidate),
+    .room                         (room),
+    .pool                         (pool),
     .victim_way                   (victim_way),
     .reserve_take                 (reserve_take),
     .reserve_recall               (reserve_recall),

@@ -375,8 +375,13 @@ module lam_sfilt
   // RESERVATION
   // The candidates come from the flops as the cycle starts. The ways that a
   // release or a recall end changes in this cycle are pinned or Recalling
-  // there, so they are never candidates.
+  // there, so they are never candidates. The victim is chosen among the
+  // candidates whose write queue has room, if there are any, because a
+  // reservation taken at once must write its way. Reservations land on the
+  // first invalid way of their sets, so that way's queue is often busy.
   logic [WAYS-1:0] candidate;
+  logic [WAYS-1:0] room;
+  logic [WAYS-1:0] pool;
   logic [WAYS-1:0] invalid_way;
   logic [SFILT_WAY_W-1:0] victim_way;
   logic [NUM_HOSTS-1:0] victim_holders;
@@ -388,18 +393,25 @@ module lam_sfilt
   logic reserve_recall;
   logic pin;
 
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      room[way] = (queue_count_q[way] <= COUNT_W'(ROOM_LIMIT));
+    end
+  end
+
   assign candidate = ~pinned_q[row_set_q] & ~recalling_q[row_set_q];
-  assign invalid_way = candidate & ~valid_q[row_set_q];
+  assign pool = ((candidate & room) != '0) ? (candidate & room) : candidate;
+  assign invalid_way = pool & ~valid_q[row_set_q];
   assign victim_way = (invalid_way != '0) ? first_way(
       invalid_way
   ) : plru_pick(
-      plru_q[row_set_q], candidate
+      plru_q[row_set_q], pool
   );
   assign victim_holders = valid_q[row_set_q][victim_way]
       ? (row_word[victim_way].holders & ~csr_sfilt_unresp) : '0;
   assign free_slots = ~slot_busy_q;
   assign free_slot = first_slot(free_slots);
-  assign reserve_room = (queue_count_q[victim_way] <= COUNT_W'(ROOM_LIMIT));
+  assign reserve_room = room[victim_way];
 
   assign reserve_request = row_lookup_q && intake_sfilt_reserve_valid && (candidate != '0)
       && (hit_ways == '0);
