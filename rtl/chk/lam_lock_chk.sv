@@ -45,10 +45,12 @@ module lam_lock_chk
     input logic       [    ENTRIES-1:0][SFILT_WAY_W-1:0] way_q,
     input logic       [    ENTRIES-1:0]                  reserve_q,
     input logic       [    ENTRIES-1:0]                  recall_q,
+    input logic       [    ENTRIES-1:0][RECALL_IDX_W-1:0] recall_slot_q,
     input logic       [    ENTRIES-1:0]                  bi_q,
     input logic                                          sfilt_lock_hit,
     input logic       [SFILT_WAY_W-1:0]                  sfilt_lock_way,
     input logic                                          sfilt_lock_recalling,
+    input logic       [RECALL_IDX_W-1:0]                 sfilt_lock_recall_slot,
     input logic                                          lock_sfilt_release_valid,
     input logic                                          intake_lock_reserve_done,
     input logic                                          intake_lock_reserve_wait,
@@ -309,10 +311,17 @@ module lam_lock_chk
   assert property (lock_sfilt_release_valid |-> release_free && hit_q[release_lock]);
 
   // FILTER WAY
-  // A lookup of a locked line with a way finds the line in that way.
+  // A lookup of a locked line with a way finds the line in that way. The
+  // line can also still sit in a Recalling way, when a READ_S reserved a new
+  // way while the recall of its old one ran, and the entry then waits for
+  // that recall.
   hit_way_holds_line_a :
   assert property (intake_append && hit_q[intake_lock] |->
-      sfilt_lock_hit && (sfilt_lock_way == way_q[intake_lock]) && !sfilt_lock_recalling);
+      sfilt_lock_hit && (sfilt_lock_way == way_q[intake_lock]));
+
+  recalling_line_waits_a :
+  assert property (intake_append && sfilt_lock_recalling |-> recall_q[intake_lock]
+      && (recall_slot_q[intake_lock] == sfilt_lock_recall_slot));
 
   // RESERVATIONS AND BIS
   reserve_once_a :
@@ -468,10 +477,12 @@ bind lam_lock lam_lock_chk #(
     .way_q                   (way_q),
     .reserve_q               (reserve_q),
     .recall_q                (recall_q),
+    .recall_slot_q           (recall_slot_q),
     .bi_q                    (bi_q),
     .sfilt_lock_hit          (sfilt_lock_hit),
     .sfilt_lock_way          (sfilt_lock_way),
     .sfilt_lock_recalling    (sfilt_lock_recalling),
+    .sfilt_lock_recall_slot  (sfilt_lock_recall_slot),
     .lock_sfilt_release_valid(lock_sfilt_release_valid),
     .intake_lock_reserve_done(intake_lock_reserve_done),
     .intake_lock_reserve_wait(intake_lock_reserve_wait),
