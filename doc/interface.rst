@@ -1351,7 +1351,9 @@ removes (see Registers), and the line keeps its other holders.
 Every request to a line that is being recalled waits until the recall has
 ended, whatever its opcode, and then goes ahead as if the line had no holder,
 so a changing operation sends no BI of its own. A READ_S of such a line finds
-no filter way, so it is granted only if it reserved another way of the set.
+no filter way and reserves none while the recall runs, so the filter never
+holds one line twice. It is answered with grant 0, unless a READ_S of the
+line taken in after the recall ended reserved a way before its turn.
 Requests meet only reservation recalls in this way, because the arbiters
 hold the requests to an extent until its update is done.
 
@@ -1468,7 +1470,7 @@ Lines that meet
        though it has dropped the copy
    * - A request to a line that is being recalled
      - Waits for the end of the recall. A READ_S of that line counts as a
-       miss in the filter (see Recalls)
+       miss in the filter and reserves no way (see Recalls)
    * - READ_S into a set in which another line's way is Recalling
      - The READ_S cannot take that way. It reserves another one, or nothing
        and is answered with grant 0. It waits for a recall only if its own

@@ -311,13 +311,11 @@ module lam_lock_chk
   assert property (lock_sfilt_release_valid |-> release_free && hit_q[release_lock]);
 
   // FILTER WAY
-  // A lookup of a locked line with a way finds the line in that way. The
-  // line can also still sit in a Recalling way, when a READ_S reserved a new
-  // way while the recall of its old one ran, and the entry then waits for
-  // that recall.
+  // A lookup of a locked line with a way finds the line in that way, and in
+  // no Recalling way.
   hit_way_holds_line_a :
   assert property (intake_append && hit_q[intake_lock] |->
-      sfilt_lock_hit && (sfilt_lock_way == way_q[intake_lock]));
+      sfilt_lock_hit && (sfilt_lock_way == way_q[intake_lock]) && !sfilt_lock_recalling);
 
   recalling_line_waits_a :
   assert property (intake_append && sfilt_lock_recalling |-> recall_q[intake_lock]

@@ -465,8 +465,11 @@ module lam_lock
 
     // A READ_S asks for a reservation only if its entry has neither a way nor
     // a reservation, counting one that intake 3 asked for in this cycle.
+    // A line that sits in a Recalling way reserves nothing until that recall
+    // has ended, so the filter never holds one line in two ways.
     assign lock_intake_covered = (intake_append
-        ? (hit_q[intake_lock] || reserve_q[intake_lock]) : alloc_hit)
+        ? (hit_q[intake_lock] || reserve_q[intake_lock] || recall_q[intake_lock])
+        : (alloc_hit || alloc_recall))
         || (intake_lock_reserve_valid && (intake_lock_reserve_lock == intake_lock));
 
     // FREE
