@@ -304,7 +304,7 @@ module lam_sfilt_chk
 
   // A reservation with a candidate is refused only for want of queue room
   // (a victim without holders) or of a free slot (a victim with holders).
-  reserve_not_refused_a :
+  reserve_refused_for_cause_a :
   assert property (row_lookup_q && intake_sfilt_reserve_valid && (candidate != '0)
       && (hit_ways == '0) && ((victim_holders == '0) ? reserve_room : (slot_busy_q != '1)) |->
       reserve_take || reserve_recall);
