@@ -35,6 +35,7 @@ module lam_sfilt_chk
     input logic                                     row_lookup_q,
     input logic                                     row_walk_q,
     input logic [       SET_W-1:0]                  row_set_q,
+    input logic [    TAG_BITS-1:0]                  row_tag_q,
     input logic [        WAYS-1:0][     WORD_W-1:0] row_word_stored,
     input logic [        WAYS-1:0]                  row_valid,
     input logic [        WAYS-1:0]                  row_pinned,
@@ -42,7 +43,11 @@ module lam_sfilt_chk
     input logic [        WAYS-1:0][     WORD_W-1:0] row_word,
     input logic [        WAYS-1:0]                  hit_ways,
     input logic [        WAYS-1:0]                  candidate,
+    input logic [        WAYS-1:0]                  room,
+    input logic [        WAYS-1:0]                  pool,
     input logic [ SFILT_WAY_W-1:0]                  victim_way,
+    input logic [   NUM_HOSTS-1:0]                  victim_holders,
+    input logic                                     reserve_room,
     input logic                                     reserve_take,
     input logic                                     reserve_recall,
     input logic [RECALL_IDX_W-1:0]                  free_slot,
@@ -52,6 +57,9 @@ module lam_sfilt_chk
     input logic                                     end_valid,
     input logic [RECALL_IDX_W-1:0]                  end_slot,
     input logic                                     walk_start,
+    input logic [        WAYS-1:0]                  walk_locked,
+    input logic                                     buffer_load,
+    input logic [         SET_W:0]                  walk_set_q,
     input logic [       SET_W-1:0]                  buffer_set_q,
     input logic [ SFILT_WAY_W-1:0]                  buffer_way_q,
     input logic                                     intake_sfilt_pin_valid,
@@ -140,6 +148,8 @@ module lam_sfilt_chk
   logic [RECALL_SLOTS-1:0][SET_W-1:0] slot_set;
   logic [RECALL_SLOTS-1:0][SFILT_WAY_W-1:0] slot_way;
   logic [RECALL_SLOTS-1:0][LOCK_IDX_W-1:0] slot_lock;
+  logic [RECALL_SLOTS-1:0][TAG_BITS-1:0] slot_victim_tag;
+  logic [RECALL_SLOTS-1:0][TAG_BITS-1:0] slot_end_tag;
   logic [PUSHES-1:0][SET_W-1:0] push_set;
 
   always_comb begin
@@ -148,6 +158,8 @@ module lam_sfilt_chk
       slot_set[slot]  = slots[slot].set;
       slot_way[slot]  = slots[slot].way;
       slot_lock[slot] = slots[slot].lock;
+      slot_victim_tag[slot] = slots[slot].victim_tag;
+      slot_end_tag[slot] = slots[slot].end_word.tag;
     end
     for (int push = 0; push < PUSHES; push++) begin
       push_set[push] = pushes[push].set;
@@ -180,7 +192,30 @@ module lam_sfilt_chk
     assert property (slot_done_q[slot] |-> slot_busy_q[slot] && !slot_send_q[slot]
         && !(offer_valid_q && (offer_slot_q == RECALL_IDX_W'(slot))));
 
+    // A Recalling way keeps its victim's line until the end, and a walk
+    // recall gives the same line back.
+    slot_way_keeps_victim_a :
+    assert property (slot_busy_q[slot] |->
+        shadow_q[slot_set[slot]][slot_way[slot]].tag == slot_victim_tag[slot]);
+
+    walk_end_same_line_a :
+    assert property (slot_busy_q[slot] && slot_walk[slot] |->
+        slot_end_tag[slot] == slot_victim_tag[slot]);
+
+    // One reservation a line: the line a slot will take is in no valid way
+    // of its set and in no other waiting reservation.
+    for (genvar way = 0; way < WAYS; way++) begin : gen_end_way
+      end_line_not_held_a :
+      assert property (slot_busy_q[slot] && !slot_walk[slot] && valid_q[slot_set[slot]][way] |->
+          shadow_q[slot_set[slot]][way].tag != slot_end_tag[slot]);
+    end
+
     for (genvar other = slot + 1; other < RECALL_SLOTS; other++) begin : gen_other
+      end_lines_apart_a :
+      assert property (slot_busy_q[slot] && slot_busy_q[other] && !slot_walk[slot]
+          && !slot_walk[other] |->
+          (slot_set[slot] != slot_set[other]) || (slot_end_tag[slot] != slot_end_tag[other]));
+
       slots_own_ways_a :
       assert property (slot_busy_q[slot] && slot_busy_q[other] |->
           (slot_set[slot] != slot_set[other]) || (slot_way[slot] != slot_way[other]));
@@ -197,6 +232,15 @@ module lam_sfilt_chk
 
   one_way_per_line_a :
   assert property (row_lookup_q |-> $onehot0(hit_ways));
+
+  // No two valid ways of the row hold one line, Recalling ways included.
+  for (genvar way = 0; way < WAYS; way++) begin : gen_row_pair
+    for (genvar other = way + 1; other < WAYS; other++) begin : gen_other
+      row_line_in_one_way_a :
+      assert property ((row_lookup_q || row_walk_q) && row_valid[way] && row_valid[other] |->
+          row_view[way].tag != row_view[other].tag);
+    end
+  end
 
   hit_not_recalling_a :
   assert property (sfilt_intake_hit |-> row_valid[sfilt_intake_way]
@@ -218,16 +262,52 @@ module lam_sfilt_chk
   reserve_at_lookup_a :
   assert property (intake_sfilt_reserve_valid |-> row_lookup_q);
 
+  // A reservation follows a lookup that neither hit nor found its line
+  // Recalling, and a line whose reservation waits for a recall reserves
+  // nothing more. The formal proof of the filter assumes both.
+  reserve_after_miss_m :
+  assume property (intake_sfilt_reserve_valid |-> !sfilt_intake_hit && !sfilt_intake_recalling);
+
+  for (genvar slot = 0; slot < RECALL_SLOTS; slot++) begin : gen_reserve_once
+    reserve_line_once_m :
+    assume property (intake_sfilt_reserve_valid && slot_busy_q[slot] && !slot_walk[slot] |->
+        (slot_set[slot] != row_set_q) || (slot_end_tag[slot] != row_tag_q));
+  end
+
   victim_candidate_a :
   assert property (reserve_take || reserve_recall |-> candidate[victim_way]
       && !pinned_q[row_set_q][victim_way] && !recalling_q[row_set_q][victim_way]);
 
+  // The victim comes from the candidates whose queue has room, if any.
+  victim_pool_a :
+  assert property (row_lookup_q |->
+      pool == (((candidate & room) != '0) ? (candidate & room) : candidate));
+
+  victim_in_pool_a :
+  assert property (reserve_take || reserve_recall |-> pool[victim_way]);
+
   victim_invalid_first_a :
   assert property ((reserve_take || reserve_recall)
-      && ((candidate & ~valid_q[row_set_q]) != '0) |-> !valid_q[row_set_q][victim_way]);
+      && ((pool & ~valid_q[row_set_q]) != '0) |-> !valid_q[row_set_q][victim_way]);
+
+  // With a candidate that has room and a free recall slot, a reservation is
+  // never refused.
+  reserve_not_refused_a :
+  assert property (row_lookup_q && intake_sfilt_reserve_valid && (hit_ways == '0)
+      && ((candidate & room) != '0) && (slot_busy_q != '1) |-> reserve_take || reserve_recall);
+
+  take_has_room_a :
+  assert property (reserve_take |-> room[victim_way]);
 
   reserve_without_hit_a :
   assert property (reserve_take || reserve_recall |-> hit_ways == '0);
+
+  // A reservation with a candidate is refused only for want of queue room
+  // (a victim without holders) or of a free slot (a victim with holders).
+  reserve_refused_for_cause_a :
+  assert property (row_lookup_q && intake_sfilt_reserve_valid && (candidate != '0)
+      && (hit_ways == '0) && ((victim_holders == '0) ? reserve_room : (slot_busy_q != '1)) |->
+      reserve_take || reserve_recall);
 
   reserve_result_one_a :
   assert property (!(sfilt_intake_reserve_done && sfilt_intake_reserve_wait));
@@ -303,6 +383,12 @@ module lam_sfilt_chk
   assert property (end_valid |-> slot_done_q[end_slot]
       && recalling_q[slot_set[end_slot]][slot_way[end_slot]]);
 
+  // The end writes only the way its slot recorded: the reserving line, or
+  // the walk's line with the removed hosts taken out.
+  recall_end_own_way_a :
+  assert property (push_valid[1] |-> end_valid && (push_set[1] == slot_set[end_slot])
+      && (push_way[1] == slot_way[end_slot]) && (pushes[1].word.tag == slot_end_tag[end_slot]));
+
   reserve_end_of_reservation_a :
   assert property (sfilt_lock_reserve_done_valid |-> sfilt_lock_recall_done_valid
       && !slot_walk[end_slot] && (sfilt_lock_reserve_done_lock == slot_lock[end_slot]));
@@ -330,13 +416,10 @@ module lam_sfilt_chk
   assert property (walk_start |-> valid_q[buffer_set_q][buffer_way_q]
       && !pinned_q[buffer_set_q][buffer_way_q] && !recalling_q[buffer_set_q][buffer_way_q]);
 
-  // No line of the extent is locked during the walk.
-  for (genvar way = 0; way < WAYS; way++) begin : gen_walk
-    walk_extent_unlocked_a :
-    assert property (row_walk_q && row_valid[way] && row_pinned[way]
-        && (row_view[way].tag[TAG_BITS-1-:EXTENT_W] == xtbl_sfilt_walk_extent)
-        |-> (row_view[way].holders & xtbl_sfilt_walk_hosts) == '0);
-  end
+  // A locked line of the extent holds the walk at its set until it frees.
+  walk_waits_for_lock_a :
+  assert property (row_walk_q && (walk_locked != '0) && !buffer_load
+      |=> walk_set_q == {1'b0, $past(row_set_q)});
 
   // KNOWN CONTROL
   control_known_a :
@@ -387,6 +470,7 @@ bind lam_sfilt lam_sfilt_chk #(
     .row_lookup_q                 (row_lookup_q),
     .row_walk_q                   (row_walk_q),
     .row_set_q                    (row_set_q),
+    .row_tag_q                    (row_tag_q),
     .row_word_stored              (row_word_stored),
     .row_valid                    (row_valid),
     .row_pinned                   (row_pinned),
@@ -394,7 +478,11 @@ bind lam_sfilt lam_sfilt_chk #(
     .row_word                     (row_word),
     .hit_ways                     (hit_ways),
     .candidate                    (candidate),
+    .room                         (room),
+    .pool                         (pool),
     .victim_way                   (victim_way),
+    .victim_holders               (victim_holders),
+    .reserve_room                 (reserve_room),
     .reserve_take                 (reserve_take),
     .reserve_recall               (reserve_recall),
     .free_slot                    (free_slot),
@@ -404,6 +492,9 @@ bind lam_sfilt lam_sfilt_chk #(
     .end_valid                    (end_valid),
     .end_slot                     (end_slot),
     .walk_start                   (walk_start),
+    .walk_locked                  (walk_locked),
+    .buffer_load                  (buffer_load),
+    .walk_set_q                   (walk_set_q),
     .buffer_set_q                 (buffer_set_q),
     .buffer_way_q                 (buffer_way_q),
     .intake_sfilt_pin_valid       (intake_sfilt_pin_valid),
