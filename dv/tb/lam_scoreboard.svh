@@ -768,12 +768,14 @@ class lam_scoreboard;
   // at the engine's ports, at the edge at which the rest of the inputs are
   // passed in, after that edge's trace records. The BIs are checked against
   // the recorded holders that the model keeps from the records.
-  localparam int unsigned BiRecordLead = 7;  // a BI before the grant record of its holder
-  localparam int unsigned BiAckGap = 10;  // BI_ACK to the change's record
-  localparam int unsigned BiLaterOwner = 6;  // a BI this close to a change's record is not its own
+  localparam int unsigned BiRecordLead = 4;  // a BI before the grant record of its holder
+  localparam int unsigned BiAckGap = 16;  // BI_ACK to the change's record
+  localparam int unsigned BiLaterOwner = 5;  // a BI this close to a change's record is not its own
   localparam int unsigned BiHistory = 8;
-  localparam int unsigned BiRequestDelay = 4;  // acceptance to the BI request
-  localparam int unsigned BiValidDelay = 2;  // BI request to first valid
+  localparam int unsigned BiRequestDelay = 5;  // acceptance to the BI request
+  localparam int unsigned BiValidDelay = 4;  // BI request to first valid
+  localparam int unsigned TimeoutTaken = 2;  // timeout reached to timeout taken, one a cycle
+  localparam int unsigned TimeoutQueue = 8;  // allowance for timeouts taken together
   localparam int unsigned MarkRecords = 9;  // mark to the first record with grant 0
   localparam int unsigned UnmarkRecords = 10;  // clearing write to the first record that may grant
   localparam int unsigned ReadSLimit = 8;
@@ -890,8 +892,8 @@ class lam_scoreboard;
     if (!intake_error && rec.op == OP_READ_S && rec.grant) holder_since[key] = cycle;
   endfunction
 
-  // The BIs of a change are answered ten cycles before its record, so they
-  // were first valid by then. A BI first valid six or fewer cycles before
+  // The BIs of a change are answered 16 cycles before its record, so they
+  // were first valid by then. A BI first valid four or fewer cycles before
   // the record comes from a later owner, after a READ_S in between.
   function void check_change(lam_trace_t rec, lam_txn txn);
     logic [NUM_HOSTS-1:0] holders = NUM_HOSTS'(lam_model_holders(rec.line));
@@ -915,9 +917,9 @@ class lam_scoreboard;
                        rec.line, rec.op.name(), txn.host, txn.req.tag, cycle - late.ack_cycle, h, BiAckGap));
         continue;
       end
-      // The timeout counts from a request at least four cycles after the
-      // acceptance, and the record comes after it.
-      if (cycle > txn.accept_cycle + BiRequestDelay + timeout_min) begin
+      // The timeout is taken two cycles after T from a request at least five
+      // cycles after the acceptance, and the record comes after it.
+      if (cycle > txn.accept_cycle + BiRequestDelay + timeout_min + TimeoutTaken) begin
         infer_mark(h);
         continue;
       end
@@ -1100,9 +1102,10 @@ class lam_scoreboard;
     end
   endfunction
 
-  // Each BI is checked once the records of seven more cycles are in. A BI
+  // Each BI is checked once the records of four more cycles are in. A BI
   // unanswered T - 2 cycles after it was first valid has surely timed out,
-  // and one unanswered T cycles after its earliest request may have.
+  // less the slack for timeouts taken together, and one unanswered T + 2
+  // cycles after its earliest request may have.
   function void bi_checks(bit all = 1'b0);
     while (bi_unchecked.size() > 0 && (all || bi_unchecked[0].first_cycle + BiRecordLead <= cycle)) begin
       lam_bi_seen seen = bi_unchecked.pop_front();
@@ -1116,8 +1119,8 @@ class lam_scoreboard;
       lam_bi_seen oldest[$] = bi_pending[h];
       if (bi_presented[h] != null && !bi_presented[h].timed_out) oldest.push_back(bi_presented[h]);
       foreach (oldest[i]) begin
-        if (cycle >= oldest[i].earliest_request + timeout_min) maybe_marked[h] = 1'b1;
-        if (cycle + BiValidDelay >= oldest[i].first_cycle + timeout_max) begin
+        if (cycle >= oldest[i].earliest_request + timeout_min + TimeoutTaken) maybe_marked[h] = 1'b1;
+        if (cycle + BiValidDelay >= oldest[i].first_cycle + timeout_max + TimeoutTaken + TimeoutQueue) begin
           infer_mark(h);
           break;
         end

@@ -109,7 +109,7 @@ endclass
 // engine takes no part, and the reference model is reloaded afterwards by
 // a reset.
 class bi_checker_test extends lam_test;
-  localparam int unsigned BiAckGapCycles = 10;
+  localparam int unsigned BiAckGapCycles = 16;
 
   lam_scoreboard sb;
   longint unsigned now;
@@ -236,11 +236,11 @@ class bi_checker_test extends lam_test;
 
     fresh();
     write_after_ack(line, BiAckGapCycles);
-    expect_failures("change ten cycles after the BI_ACK", 0);
+    expect_failures("change 16 cycles after the BI_ACK", 0);
 
     fresh();
     write_after_ack(line, BiAckGapCycles - 1);
-    expect_failures("change nine cycles after the BI_ACK", 1);
+    expect_failures("change 15 cycles after the BI_ACK", 1);
 
     // The next owner's BI comes before the WRITE's record and before the
     // grant record of the READ_S between them.
@@ -256,7 +256,7 @@ class bi_checker_test extends lam_test;
     send_bi(1, line, 1'b0, 5);
     advance(3);
     send_ack(1, line, 1'b0, 5);
-    advance(7);
+    advance(BiAckGapCycles - 3);
     send_bi(1, line, 1'b0, 9);
     advance(3);
     record(2, tag_w, OP_WRITE, line);
@@ -296,11 +296,11 @@ class bi_checker_test extends lam_test;
     send_bi(1, line);
     advance(3);
     send_ack(1, line);
-    advance(4);
+    advance();
     record(1, tag, OP_READ_S, line, 1'b1);
     respond(1, tag, 1'b1);
     advance(10);
-    expect_failures("BI seven cycles ahead of its holder's grant record", 0);
+    expect_failures("BI four cycles ahead of its holder's grant record", 0);
 
     fresh();
     tag = accept(1, OP_READ_S, line);
@@ -308,11 +308,11 @@ class bi_checker_test extends lam_test;
     send_bi(1, line);
     advance(3);
     send_ack(1, line);
-    advance(5);
+    advance(2);
     record(1, tag, OP_READ_S, line, 1'b1);
     respond(1, tag, 1'b1);
     advance(10);
-    expect_failures("BI eight cycles ahead of its holder's grant record", 1);
+    expect_failures("BI five cycles ahead of its holder's grant record", 1);
 
     fresh();
     tag = accept(1, OP_READ_S, line);
@@ -366,8 +366,8 @@ class bi_checker_test extends lam_test;
     advance(10);
     expect_failures("grant 0 with another line of the filter set open", 0);
 
-    // Host 1 never takes a BI, so it is surely marked T - 2 cycles after the
-    // BI was first valid, and its READ_S recorded nine cycles later must
+    // Host 1 never takes a BI, so it is surely marked soon after T cycles from
+    // the BI's first valid cycle, and its READ_S recorded nine cycles later must
     // have grant 0.
     fresh();
     tag = accept(1, OP_READ_S, line);
@@ -375,7 +375,7 @@ class bi_checker_test extends lam_test;
     record(1, tag, OP_READ_S, line, 1'b1);
     respond(1, tag, 1'b1);
     advance(5);
-    repeat (BI_TIMEOUT_RESET) begin
+    repeat (BI_TIMEOUT_RESET + 16) begin
       send_bi(1, line, 1'b0, 5, 1'b0);
       advance();
     end
