@@ -94,11 +94,18 @@ DV_TESTS := \
   host_queue_other_slice
 DV_RANDOM_START := random_mix reset_traffic
 
-# With BUILD=all the default build runs every test and the random starts,
-# and the other builds run only the tests that their options change, which
-# keeps the whole run near ten minutes.
+# With BUILD=all the default build runs every test and the random starts.
+# The minimal build runs the tests that the options change, and each build
+# with one option off runs the smoke test and the tests whose checks depend
+# on that option. FULL=1 runs the whole suite on every build, as a release
+# does.
 DV_OPTION_TESTS := smoke random_mix fetching_ops posted_ops request_errors issue_distance_fp reset_traffic \
   registers target_accuracy
+DV_BUILD_TESTS_min := $(DV_OPTION_TESTS)
+DV_BUILD_TESTS_no_combine := smoke posted_ops issue_distance_fp target_accuracy registers
+DV_BUILD_TESTS_no_half := smoke fetching_ops target_accuracy registers
+DV_BUILD_TESTS_no_ecc := smoke ecc_single_bit ecc_double_bit registers
+DV_BUILD_TESTS_no_cas128 := smoke fetching_ops registers
 
 DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128
 DV_BUILDS = $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),$(BUILD))
@@ -111,8 +118,9 @@ DV_SOURCES = -F rtl/build/$(1).f -F dv/tb.f dv/model/lam_model.c
 # RUNS
 # One result file per run, so make runs them side by side. The run passes
 # only if the simulator exits 0 and the testbench printed its PASS line.
-DV_FULL = $(or $(filter-out all,$(BUILD)),$(filter default,$(1)))
-DV_BUILD_TESTS = $(if $(call DV_FULL,$(1)),$(DV_TESTS),$(DV_OPTION_TESTS))
+DV_FULL = $(or $(filter 1,$(FULL)),$(filter-out all,$(BUILD)),$(filter default,$(1)))
+DV_BUILD_TESTS = $(if $(call DV_FULL,$(1)),$(DV_TESTS),$(DV_BUILD_TESTS_$(1)))
+DV_UNLISTED = $(strip $(foreach b,$(DV_BUILDS),$(if $(call DV_BUILD_TESTS,$(b)),,$(b))))
 DV_BUILD_STARTS = $(if $(call DV_FULL,$(1)),$(addsuffix .random_start,$(DV_RANDOM_START)))
 DV_RUNS = $(DV_OUT)/$(firstword $(DV_BUILDS))/model_fp.result \
   $(foreach b,$(DV_BUILDS),$(patsubst %,$(DV_OUT)/$(b)/%.result,$(call DV_BUILD_TESTS,$(b)) $(call DV_BUILD_STARTS,$(b))))
@@ -120,8 +128,9 @@ DV_RUNS = $(DV_OUT)/$(firstword $(DV_BUILDS))/model_fp.result \
 .PHONY: dv-test dv-runs
 
 dv-test: sim-check
+	@$(if $(DV_UNLISTED),echo "test: dv/tests.mk lists no tests for $(DV_UNLISTED)" >&2; exit 1)
 	@rm -f $(foreach b,$(DV_BUILDS),$(DV_OUT)/$(b)/*.result)
-	@$(MAKE) --no-print-directory -k -j$(DV_JOBS) dv-runs BUILD=$(BUILD) SEED=$(SEED) || true
+	@$(MAKE) --no-print-directory -k -j$(DV_JOBS) dv-runs BUILD=$(BUILD) SEED=$(SEED) FULL=$(FULL) || true
 	@known=$$(grep -v '^#' $(DV_KNOWN) 2>/dev/null | awk 'NF {print $$1}'); \
 	passed=0; failed=0; unlisted=0; \
 	for result in $(DV_RUNS); do \
