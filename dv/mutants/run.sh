@@ -158,8 +158,18 @@ run_mutant() {
   echo "$outcome $seconds$moved" >"$out/$id.status"
 }
 
+# A caller that has just run the test suite on the default build of this
+# same tree names its result folder in MUTANT_BASE_RESULTS. A test that
+# passed there at this seed is not run again unmutated.
 run_base() {
-  local test=$1 outcome seconds
+  local test=$1 outcome seconds given=${MUTANT_BASE_RESULTS:-}
+  if [ -n "$given" ] && [ "$test" != alu-test ] \
+     && [ "$(cut -d' ' -f1 "$given/$test.result" 2>/dev/null)" = PASS ] \
+     && grep -q "^test $test, seed $seed," "$given/$test.log" 2>/dev/null \
+     && grep -q "^PASS $test\$" "$given/$test.log"; then
+    echo "pass 0 given" >"$out/base/$test.status"
+    return
+  fi
   { read -r outcome; read -r seconds; } < <(run_test "$out/base" "$test")
   echo "$outcome $seconds" >"$out/base/$test.status"
 }
@@ -247,7 +257,11 @@ for id in "${ids[@]}"; do
     "${detail:+, $detail}"
 done
 
-echo "mutants: ${#ids[@]} mutants and ${#tests[@]} unmutated runs in $(($(date +%s) - start)) s on $jobs jobs"
+given=$(cat "$out"/base/*.status 2>/dev/null | grep -c ' given$')
+echo "mutants: ${#ids[@]} mutants and ${#tests[@]} unmutated tests in $(($(date +%s) - start)) s on $jobs jobs"
+if [ "$given" -gt 0 ]; then
+  echo "mutants: $given unmutated results taken from the passing runs in $MUTANT_BASE_RESULTS at seed $seed"
+fi
 echo "mutants: ${total[killed]} killed, ${total[equivalent]} equivalent (proved), ${total[waived]} waived," \
   "${total[survived]} survived, ${total[failed]} failed to run"
 exit $failed
