@@ -103,7 +103,7 @@ DV_OPTION_TESTS := smoke random_mix fetching_ops posted_ops request_errors issue
   registers target_accuracy
 DV_BUILD_TESTS_min := $(DV_OPTION_TESTS)
 DV_BUILD_TESTS_no_combine := smoke posted_ops issue_distance_fp target_accuracy registers
-DV_BUILD_TESTS_no_half := smoke fetching_ops target_accuracy registers
+DV_BUILD_TESTS_no_half := smoke fetching_ops posted_ops issue_distance_fp target_accuracy registers
 DV_BUILD_TESTS_no_ecc := smoke ecc_single_bit ecc_double_bit registers
 DV_BUILD_TESTS_no_cas128 := smoke fetching_ops registers
 
