@@ -102,10 +102,10 @@ DV_RANDOM_START := random_mix reset_traffic
 DV_OPTION_TESTS := smoke random_mix fetching_ops posted_ops request_errors issue_distance_fp reset_traffic \
   registers target_accuracy
 DV_BUILD_TESTS_min := $(DV_OPTION_TESTS)
-DV_BUILD_TESTS_no_combine := smoke posted_ops issue_distance_fp target_accuracy registers
-DV_BUILD_TESTS_no_half := smoke fetching_ops posted_ops issue_distance_fp target_accuracy registers
+DV_BUILD_TESTS_no_combine := smoke random_mix posted_ops issue_distance_fp reset_traffic registers target_accuracy
+DV_BUILD_TESTS_no_half := smoke random_mix posted_ops issue_distance_fp reset_traffic registers target_accuracy
 DV_BUILD_TESTS_no_ecc := smoke ecc_single_bit ecc_double_bit registers
-DV_BUILD_TESTS_no_cas128 := smoke fetching_ops registers
+DV_BUILD_TESTS_no_cas128 := smoke random_mix fetching_ops reset_traffic registers
 
 DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128
 DV_BUILDS = $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),$(BUILD))
