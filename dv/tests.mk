@@ -105,12 +105,13 @@ DV_RANDOM_START := random_mix reset_traffic
 # on that option. FULL=1 runs the whole suite on every build, as a release
 # does.
 DV_OPTION_TESTS := smoke random_mix fetching_ops posted_ops request_errors issue_distance_fp reset_traffic \
-  registers target_accuracy
+  registers target_accuracy target_read_s_hit
 DV_BUILD_TESTS_min := $(DV_OPTION_TESTS)
 DV_BUILD_TESTS_no_combine := smoke random_mix posted_ops issue_distance_fp reset_traffic registers target_accuracy
 DV_BUILD_TESTS_no_half := smoke random_mix posted_ops issue_distance_fp reset_traffic registers target_accuracy
 DV_BUILD_TESTS_no_ecc := smoke ecc_single_bit ecc_double_bit registers
 DV_BUILD_TESTS_no_cas128 := smoke random_mix fetching_ops reset_traffic registers
+DV_BUILD_TESTS_no_bi := smoke random_mix request_errors reset_traffic registers target_read_s_hit bi_random
 
 DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128 no_bi
 DV_BUILDS = $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),$(BUILD))
