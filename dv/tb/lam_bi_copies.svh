@@ -361,10 +361,12 @@ class lam_bi_copies;
   // from its READ_S record to t, which the trace shows by t + SlotToRecord,
   // and if the copy equals the model's value at its READ_S record. A line
   // poisoned by a memory or ECC error sends no BI, so such poison is not a
-  // change here. Returns 0 while the trace or the model lags.
-  function bit compare(lam_bi_copy_check check);
+  // change here. Returns 0 while the trace or the model lags. With settled
+  // set the engine is quiet, so every change that took effect is already on
+  // the trace and a read need not wait for the records behind it.
+  function bit compare(lam_bi_copy_check check, bit settled = 1'b0);
     lam_host_rsp_t expected;
-    if (check.from_read && cycle < check.cycle + SlotToRecord) return 1'b0;
+    if (check.from_read && !settled && cycle < check.cycle + SlotToRecord) return 1'b0;
     if (!check.copy.txn.expected_valid) return 1'b0;
     expected = check.copy.txn.expected;
     if (!check.from_read) begin
@@ -407,10 +409,17 @@ class lam_bi_copies;
     bi_timeout = BI_TIMEOUT_RESET;
   endfunction
 
+  // Hosts read their copies up to the last cycle. Once no request or record
+  // is pending, the reads still inside their window are compared with the
+  // whole trace, which can no longer grow.
   function void final_check();
-    foreach (waiting[i])
-      fail_host(waiting[i].host, $sformatf("copy of line 0x%0h from %0d never compared with the model", waiting[i].line,
-                                           waiting[i].cycle));
+    bit settled = sb.pending() == 0;
+    foreach (waiting[i]) begin
+      if (!compare(waiting[i], settled))
+        fail_host(waiting[i].host, $sformatf("copy of line 0x%0h from %0d never compared with the model%s",
+                                             waiting[i].line, waiting[i].cycle,
+                                             settled ? "" : ", requests or records still pending"));
+    end
     waiting.delete();
   endfunction
 
