@@ -102,7 +102,8 @@ class lam_test;
         req = fetch_add_req(line, 1, 1, ET_U32);
         req.poison = 1'b1;
       end
-      4: req = request(lam_op_e'($urandom_range(15, 13)), ET_U64, addr_of(line));
+      // READ_S and EVICT are legal with back-invalidation
+      4: req = request(lam_op_e'(lam_cfg_pkg::LAM_BI ? 15 : $urandom_range(15, 13)), ET_U64, addr_of(line));
       default: req = request(OP_ADD_P, ET_S32, addr_of(line), 64'h0000_0000_0000_0007, random_data());
     endcase
     return req;
