@@ -95,6 +95,7 @@ typedef struct packed {
   logic pready;
   logic [APB_ADDR_W-1:0] paddr;
   logic [APB_DATA_W-1:0] pwdata;
+  logic [APB_DATA_W-1:0] prdata;
 } lam_bi_port_t;
 
 // A BI from the cycle in which it is first valid at its port until it ends.
@@ -110,6 +111,7 @@ class lam_bi_seen;
   bit timed_out;  // ended without its BI_ACK, by a timeout or a mark
   bit checked;
   bit holder_at_end;  // its host was a recorded holder when it ended
+  bit host_marked;  // its host was surely marked when it was first valid
 endclass
 
 class lam_scoreboard;
@@ -793,6 +795,7 @@ class lam_scoreboard;
   lam_bi_seen bi_latest[logic [HOST_W+LINE_ADDR_W-1:0]];
   lam_bi_seen bi_history[logic [HOST_W+LINE_ADDR_W-1:0]][$];  // the last BIs of each host and line
   longint unsigned holder_since[logic [HOST_W+LINE_ADDR_W-1:0]];
+  longint unsigned held_before_mark[logic [HOST_W+LINE_ADDR_W-1:0]];  // cycle its BIs stop being permitted
   bit marked[NUM_HOSTS];  // a BI of the host has surely timed out
   bit maybe_marked[NUM_HOSTS];  // one may have
   lam_mark_event_t mark_events[$];
@@ -886,10 +889,20 @@ class lam_scoreboard;
       if (rec.grant) grants++;
       else grants_refused++;
     end
-    if (!intake_error && rec.op == OP_EVICT) evict_records++;
-    if (!intake_error && changes_line(rec.op)) check_change(rec, txn);
+    if (!intake_error && rec.op == OP_EVICT) begin
+      evict_records++;
+      end_held_before_mark(txn.host, rec.line);
+    end
+    if (!intake_error && changes_line(rec.op)) begin
+      check_change(rec, txn);
+      for (int h = 0; h < NUM_HOSTS; h++) end_held_before_mark(h, rec.line);
+    end
     lam_model_record(int'(txn.host), rec.line, int'(rec.op), int'(rec.status), int'(rec.grant));
-    if (!intake_error && rec.op == OP_READ_S && rec.grant) holder_since[key] = cycle;
+    if (!intake_error && rec.op == OP_READ_S && rec.grant) begin
+      holder_since[key] = cycle;
+      // granted at its turn before the mark, so held before it
+      if (marked[txn.host] || maybe_marked[txn.host]) held_before_mark[key] = '1;
+    end
   endfunction
 
   // The BIs of a change are answered 16 cycles before its record, so they
@@ -957,6 +970,7 @@ class lam_scoreboard;
     seen.bi = bi_msg;
     seen.first_cycle = cycle;
     seen.earliest_request = bi_earliest_request(bi_msg);
+    seen.host_marked = marked[host];
     bi_presented[host] = seen;
     bis_seen++;
     if (verbose)
@@ -1017,32 +1031,69 @@ class lam_scoreboard;
   // A recall BI that ends removes its host from the line's holders.
   function void bi_end(lam_bi_seen seen);
     seen.holder_at_end = lam_model_holders(seen.bi.line) >> seen.host & 1;
-    if (seen.bi.id.recall) lam_model_bi_end(int'(seen.host), seen.bi.line);
+    if (!seen.bi.id.recall) return;
+    lam_model_bi_end(int'(seen.host), seen.bi.line);
+    end_held_before_mark(seen.host, seen.bi.line);
   endfunction
 
-  // Every BI still pending for a marked host ends at once.
+  // HOLDINGS OF MARKED HOSTS
+  // A marked host stops being a recorded holder of every line, but the
+  // filter may keep it, so that after the mark is cleared it can still get
+  // BIs for those lines. They are permitted until the line's next change
+  // record, the host's EVICT of it or a recall BI of it ends, each taken
+  // only once the host is no longer marked, because a marked host's filter
+  // bit may outlast them.
+  function void drop_holdings(int unsigned host);
+    foreach (holder_since[key]) begin
+      line_t line = key[LINE_ADDR_W-1:0];
+      if (key[HOST_W+LINE_ADDR_W-1:LINE_ADDR_W] != HOST_W'(host) || !(lam_model_holders(line) >> host & 1)) continue;
+      lam_model_bi_end(int'(host), line);
+      held_before_mark[key] = '1;
+    end
+  endfunction
+
+  function void end_held_before_mark(int unsigned host, line_t line);
+    logic [HOST_W+LINE_ADDR_W-1:0] key = host_line(host, line);
+    if (marked[host] || maybe_marked[host] || !held_before_mark.exists(key)) return;
+    if (held_before_mark[key] > cycle) held_before_mark[key] = cycle;
+  endfunction
+
+  function bit permitted_after_mark(lam_bi_seen seen);
+    logic [HOST_W+LINE_ADDR_W-1:0] key = host_line(seen.host, seen.bi.line);
+    return !seen.host_marked && held_before_mark.exists(key) && held_before_mark[key] >= seen.first_cycle;
+  endfunction
+
   function void infer_mark(int unsigned host);
     lam_mark_event_t event_item;
     if (marked[host]) return;
     marked[host] = 1'b1;
     maybe_marked[host] = 1'b1;
     bi_timeouts++;
-    for (int i = 0; i < bi_pending[host].size(); i++) begin
-      bi_pending[host][i].timed_out = 1'b1;
-      bi_end(bi_pending[host][i]);
-    end
-    bi_pending[host].delete();
-    if (bi_presented[host] != null) bi_presented[host].timed_out = 1'b1;
+    take_mark(host);
     event_item.due = cycle + MarkRecords - 1;
     event_item.kind = EV_MARK;
     event_item.hosts = NUM_HOSTS'(1) << host;
     mark_events.push_back(event_item);
   endfunction
 
+  // Every BI still pending for a marked host ends at once.
+  function void take_mark(int unsigned host);
+    for (int i = 0; i < bi_pending[host].size(); i++) begin
+      bi_pending[host][i].timed_out = 1'b1;
+      bi_end(bi_pending[host][i]);
+    end
+    bi_pending[host].delete();
+    if (bi_presented[host] != null) bi_presented[host].timed_out = 1'b1;
+    drop_holdings(host);
+  endfunction
+
+  // A host that may have been marked is taken as marked when its bit is
+  // cleared.
   function void unmark(logic [NUM_HOSTS-1:0] hosts);
     lam_mark_event_t event_item;
     foreach (hosts[h]) begin
       if (!hosts[h]) continue;
+      if (maybe_marked[h] && !marked[h]) take_mark(h);
       marked[h] = 1'b0;
       maybe_marked[h] = 1'b0;
     end
@@ -1068,6 +1119,7 @@ class lam_scoreboard;
     port.pready = $root.tb.dut.apb_pready;
     port.paddr = $root.tb.dut.apb_paddr;
     port.pwdata = $root.tb.dut.apb_pwdata;
+    port.prdata = $root.tb.dut.apb_prdata;
     bi_ports(port);
   endfunction
 
@@ -1086,6 +1138,11 @@ class lam_scoreboard;
       end
     end
     if (port.psel && port.penable && port.pready && port.paddr >= REG_EXTENT) extent_update = 1'b0;
+
+    // a host read as marked surely is
+    if (bi && port.psel && port.penable && port.pready && !port.pwrite && port.paddr == REG_BI_UNRESP) begin
+      foreach (marked[h]) if (port.prdata[h]) infer_mark(h);
+    end
 
     foreach (port.valid[h]) begin
       if (port.valid[h] && bi_presented[h] == null) bi_first_valid(h, port.bis[h]);
@@ -1110,7 +1167,7 @@ class lam_scoreboard;
     while (bi_unchecked.size() > 0 && (all || bi_unchecked[0].first_cycle + BiRecordLead <= cycle)) begin
       lam_bi_seen seen = bi_unchecked.pop_front();
       bit holder = (lam_model_holders(seen.bi.line) >> seen.host) & 1;
-      if (!holder && !((seen.answered || seen.timed_out) && seen.holder_at_end))
+      if (!holder && !((seen.answered || seen.timed_out) && seen.holder_at_end) && !permitted_after_mark(seen))
         fail($sformatf("host %0d: BI of line 0x%0h (recall %0d) first valid at %0d, and the host is not a recorded holder",
                        seen.host, seen.bi.line, seen.bi.id.recall, seen.first_cycle));
     end
@@ -1165,6 +1222,7 @@ class lam_scoreboard;
     bi_latest.delete();
     bi_history.delete();
     holder_since.delete();
+    held_before_mark.delete();
     mark_events.delete();
     timeout_min = BI_TIMEOUT_RESET;
     timeout_max = BI_TIMEOUT_RESET;

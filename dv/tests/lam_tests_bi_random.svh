@@ -198,6 +198,42 @@ class bi_checker_test extends lam_test;
     sb.bi_ports(port);
   endfunction
 
+  function void read_unresp(logic [NUM_HOSTS-1:0] hosts);
+    lam_bi_port_t port = idle_port();
+    port.psel = 1'b1;
+    port.penable = 1'b1;
+    port.pready = 1'b1;
+    port.paddr = REG_BI_UNRESP;
+    port.prdata = APB_DATA_W'(hosts);
+    sb.cycle = now;
+    sb.bi_ports(port);
+  endfunction
+
+  // the setup cycle of the write
+  function void clear_unresp(logic [NUM_HOSTS-1:0] hosts);
+    lam_bi_port_t port = idle_port();
+    port.psel = 1'b1;
+    port.pwrite = 1'b1;
+    port.paddr = REG_BI_UNRESP;
+    port.pwdata = APB_DATA_W'(hosts);
+    sb.cycle = now;
+    sb.bi_ports(port);
+  endfunction
+
+  // A WRITE of the line that sends host 1 a BI, answered in time.
+  function void write_with_bi(line_t line, int unsigned write_host);
+    logic [TAG_W-1:0] tag;
+    tag = accept(write_host, OP_WRITE, line);
+    advance(6);
+    send_bi(1, line);
+    advance(3);
+    send_ack(1, line);
+    advance(BiAckGapCycles);
+    record(write_host, tag, OP_WRITE, line);
+    respond(write_host, tag);
+    advance(10);
+  endfunction
+
   function void expect_failures(string name, int unsigned count);
     sb.final_check();
     check(sb.errors == count, $sformatf("checker case %s: %0d failures, expected %0d", name, sb.errors, count));
@@ -385,6 +421,40 @@ class bi_checker_test extends lam_test;
     respond(1, tag, 1'b1);
     advance(10);
     expect_failures("grant to a host marked by a timeout (model and response)", 2);
+
+    // A marked host holds nothing, so a change needs no BI to it. After the
+    // clear it may get one BI for a line it held before the mark, and the
+    // change that sends it ends that.
+    fresh();
+    tag = accept(1, OP_READ_S, line);
+    advance(4);
+    record(1, tag, OP_READ_S, line, 1'b1);
+    respond(1, tag, 1'b1);
+    advance(5);
+    read_unresp(8'h02);
+    advance(20);
+    tag_w = accept(2, OP_WRITE, line);
+    advance(30);
+    record(2, tag_w, OP_WRITE, line);
+    respond(2, tag_w);
+    advance(10);
+    clear_unresp(8'h02);
+    advance(20);
+    write_with_bi(line, 3);
+    expect_failures("marked holder, then a BI after the clear", 0);
+    write_with_bi(line, 4);
+    expect_failures("second BI after the clear, the line changed since", 1);
+
+    fresh();
+    tag = accept(1, OP_READ_S, line);
+    advance(4);
+    record(1, tag, OP_READ_S, line, 1'b1);
+    respond(1, tag, 1'b1);
+    advance(5);
+    read_unresp(8'h02);
+    advance(20);
+    write_with_bi(line, 3);
+    expect_failures("BI to a marked host", 1);
 
     env.reset(16);
     env.wait_ready();
