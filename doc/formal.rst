@@ -847,7 +847,9 @@ Running
 -------
 
 ``make formal`` runs every task in ``FORMAL_TASKS`` in ``build/formal/`` and
-fails unless each one ends in PASS. A prove task passes only when the
+fails unless each one ends in PASS. The four tasks of ``lam_sfilt`` and
+``lam_bi_trk`` take about 50 minutes of processor time together, so they run
+only with ``make formal FULL=1``, which every release runs and CI does not. A prove task passes only when the
 induction succeeds, a bounded task only when no assertion fails up to its
 full depth, and a cover task only when every cover statement is reached. An
 undecided or timed-out task fails. Yosys reads each harness through
