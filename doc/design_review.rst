@@ -228,7 +228,7 @@ is added here with the change that fixes it.
        bit is left out of holder masks, its READ_S are not granted, and the
        error is logged and raised. Software clears the mark after resetting
        the host.
-     - Test ``bi_unresponsive_host``, *open*
+     - Test ``bi_unresponsive_host``
    * - R15
      - A WRITE hands its line to a waiting READ_S whose line has no filter
        way. The victim choice needs the set's tags, pins and LRU state, but
@@ -243,7 +243,6 @@ is added here with the change that fixes it.
        states.
      - Test ``bi_reserve_behind_write``
 
-The test of R14 is written and still fails, so the case stays open. The
-cases B1 to B7 of the back-invalidation protocol model, with the directed
-tests they call for, are in the note "Protocol model check", section
-"Back-invalidation model".
+The cases B1 to B7 of the back-invalidation protocol model, with the
+directed tests they call for, are in the note "Protocol model check",
+section "Back-invalidation model".
