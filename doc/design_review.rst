@@ -191,9 +191,10 @@ is added here with the change that fixes it.
        holder, which keeps a stale copy.
      - High
      - A line found in a Recalling way counts as a filter miss, records no
-       way and waits for the recall's end. The way passes only to the line
-       that reserved it. Every mask write carries the line's tag and is
-       dropped when the way holds another line.
+       way, reserves none and waits for the recall's end. The way passes
+       only to the line that reserved it. A mask write at a lock entry's
+       free is kept only while the way is pinned, and a pinned way is never
+       chosen as victim, so it still holds the entry's line.
      - Test ``bi_recalling_line``
    * - R12
      - Recall slot 3 sends a BI for V1 to host 6, which times out. The slot
