@@ -23,7 +23,11 @@ class lam_bi_test extends lam_model_test;
 
   function void filter_lines(ref line_t lines[$], input int unsigned slice, int unsigned count, int set = -1,
                              int unsigned extent = 0);
-    int unsigned chosen = set < 0 ? next_filter_set++ : set;
+    int unsigned chosen = set;
+    if (set < 0) begin
+      chosen = next_filter_set;
+      next_filter_set++;
+    end
     for (int i = 0; i < count; i++) lines.push_back(filter_line(slice, chosen % SFILT_SETS, extent));
   endfunction
 
