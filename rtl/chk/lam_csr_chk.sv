@@ -77,22 +77,25 @@ module lam_csr_chk
   timeout_nonzero_a :
   assert property (csr_slice_bi_timeout != '0);
 
+  // Hosts that timed out in either slice, kept in a module-level vector
+  // because the coverage simulator samples a signal declared in a generate
+  // loop from its first iteration in |=> and $past.
+  logic [NUM_HOSTS-1:0] timed_out;
+
+  always_comb begin
+    timed_out = '0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      timed_out = timed_out | slice_csr_bi_timeout[slice];
+    end
+  end
+
   if (LAM_BI) begin : gen_unresp
     for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_host
-      logic timed_out;
-
-      always_comb begin
-        timed_out = 1'b0;
-        for (int slice = 0; slice < NUM_SLICES; slice++) begin
-          timed_out = timed_out | slice_csr_bi_timeout[slice][host];
-        end
-      end
-
       set_from_timeout_a :
-      assert property (timed_out |=> unresp_set[host]);
+      assert property (timed_out[host] |=> unresp_set[host]);
 
       set_has_timeout_a :
-      assert property (unresp_set[host] |-> $past(timed_out));
+      assert property (unresp_set[host] |-> $past(timed_out[host]));
 
       // A set in the cycle of a clear wins.
       set_wins_a :
