@@ -360,6 +360,40 @@ package lam_pkg;
   localparam logic [31:0] LAM_ID_VALUE = {24'h4C_414D, LAM_VERSION_MAJOR, LAM_VERSION_MINOR};
 
   // HELPERS
+  // Tree pseudo-LRU of eight ways, shared by the cache tags and the snoop
+  // filter. The tree points each node toward its older half. Touching a way
+  // turns the nodes on its path away from it.
+  localparam int unsigned PLRU_WAYS = 8;
+  localparam int unsigned PLRU_WAY_W = $clog2(PLRU_WAYS);
+  localparam int unsigned PLRU_NODES = PLRU_WAYS - 1;
+
+  function automatic logic [PLRU_NODES-1:0] plru_touch(logic [PLRU_NODES-1:0] plru,
+                                                       logic [PLRU_WAY_W-1:0] way);
+    logic [PLRU_NODES-1:0] next;
+    next = plru;
+    next[0] = !way[2];
+    next[1+way[2]] = !way[1];
+    next[3+way[2:1]] = !way[0];
+    return next;
+  endfunction
+
+  // Follows the tree but never into a half with no candidate.
+  function automatic logic [PLRU_WAY_W-1:0] plru_pick(logic [PLRU_NODES-1:0] plru,
+                                                      logic [PLRU_WAYS-1:0] allowed);
+    logic [3:0] pair;
+    logic [1:0] half;
+    logic [PLRU_WAY_W-1:0] way;
+    for (int index = 0; index < 4; index++) begin
+      pair[index] = allowed[2*index] || allowed[2*index+1];
+    end
+    half[0] = pair[0] || pair[1];
+    half[1] = pair[2] || pair[3];
+    way[2]  = half[1] && (plru[0] || !half[0]);
+    way[1]  = pair[{way[2], 1'b1}] && (plru[1+way[2]] || !pair[{way[2], 1'b0}]);
+    way[0]  = allowed[{way[2:1], 1'b1}] && (plru[3+way[2:1]] || !allowed[{way[2:1], 1'b0}]);
+    return way;
+  endfunction
+
   function automatic logic [3:0] etype_log2_bytes(lam_etype_e etype);
     unique case (etype)
       ET_S8, ET_U8: return 4'd0;

@@ -97,35 +97,6 @@ module lam_lcache_tag
     return {set, way};
   endfunction
 
-  // The tree points each node toward its older half. Touching a way turns
-  // the nodes on its path away from it.
-  function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] plru,
-                                                   logic [CACHE_WAY_W-1:0] way);
-    logic [PLRU_W-1:0] next;
-    next = plru;
-    next[0] = !way[2];
-    next[1+way[2]] = !way[1];
-    next[3+way[2:1]] = !way[0];
-    return next;
-  endfunction
-
-  // Follows the tree but never into a half with no candidate.
-  function automatic logic [CACHE_WAY_W-1:0] plru_pick(logic [PLRU_W-1:0] plru,
-                                                       logic [CACHE_WAYS-1:0] allowed);
-    logic [3:0] pair;
-    logic [1:0] half;
-    logic [CACHE_WAY_W-1:0] way;
-    for (int index = 0; index < 4; index++) begin
-      pair[index] = allowed[2*index] || allowed[2*index+1];
-    end
-    half[0] = pair[0] || pair[1];
-    half[1] = pair[2] || pair[3];
-    way[2]  = half[1] && (plru[0] || !half[0]);
-    way[1]  = pair[{way[2], 1'b1}] && (plru[1+way[2]] || !pair[{way[2], 1'b0}]);
-    way[0]  = allowed[{way[2:1], 1'b1}] && (plru[3+way[2:1]] || !allowed[{way[2:1], 1'b0}]);
-    return way;
-  endfunction
-
   // LINE FIELDS
   // Bit 0 of a line is the slice, and the entry index holds the set.
   logic [SET_W-1:0] intake_set;

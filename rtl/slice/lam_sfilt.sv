@@ -112,35 +112,6 @@ module lam_sfilt
     WALK_DONE
   } walk_state_e;
 
-  // The tree points each node toward its older half. Touching a way turns
-  // the nodes on its path away from it.
-  function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] plru,
-                                                   logic [SFILT_WAY_W-1:0] way);
-    logic [PLRU_W-1:0] next;
-    next = plru;
-    next[0] = !way[2];
-    next[1+way[2]] = !way[1];
-    next[3+way[2:1]] = !way[0];
-    return next;
-  endfunction
-
-  // Follows the tree but never into a half with no candidate.
-  function automatic logic [SFILT_WAY_W-1:0] plru_pick(logic [PLRU_W-1:0] plru,
-                                                       logic [WAYS-1:0] allowed);
-    logic [3:0] pair;
-    logic [1:0] half;
-    logic [SFILT_WAY_W-1:0] way;
-    for (int index = 0; index < 4; index++) begin
-      pair[index] = allowed[2*index] || allowed[2*index+1];
-    end
-    half[0] = pair[0] || pair[1];
-    half[1] = pair[2] || pair[3];
-    way[2]  = half[1] && (plru[0] || !half[0]);
-    way[1]  = pair[{way[2], 1'b1}] && (plru[1+way[2]] || !pair[{way[2], 1'b0}]);
-    way[0]  = allowed[{way[2:1], 1'b1}] && (plru[3+way[2:1]] || !allowed[{way[2:1], 1'b0}]);
-    return way;
-  endfunction
-
   function automatic logic [SFILT_WAY_W-1:0] first_way(logic [WAYS-1:0] ways);
     logic [SFILT_WAY_W-1:0] way;
     way = '0;
