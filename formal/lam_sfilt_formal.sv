@@ -10,7 +10,8 @@ module lam_sfilt_formal
     localparam int unsigned SET_W = $clog2(SETS),
     localparam int unsigned TAG_BITS = LINE_ADDR_W - 1 - SET_W,
     localparam int unsigned QUEUE_DEPTH = 4,
-    localparam int unsigned QUEUE_BOUND = 3,  // room limit of 1 plus three pushes less one pop
+    localparam int unsigned ROOM_LIMIT = 1,  // writes a queue may hold and still take one that can wait
+    localparam int unsigned QUEUE_BOUND = ROOM_LIMIT + 2,  // plus three pushes less one pop
     localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic clk,
@@ -161,6 +162,24 @@ module lam_sfilt_formal
   assign unit_push = dut.push_write;
   assign unit_buffer = dut.buffer_word_q;
 
+  // The word of every way as the unit stores it: the RAM with the queued
+  // writes on top, oldest first.
+  word_t [SETS-1:0][WAYS-1:0] unit_word;
+
+  always_comb begin
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        unit_word[set][way] = ram_q[way][set];
+        for (int index = 0; index < QUEUE_DEPTH; index++) begin
+          if ((COUNT_W'(index) < dut.queue_count_q[way])
+              && (unit_queue[way][index].set == SET_W'(set))) begin
+            unit_word[set][way] = unit_queue[way][index].word;
+          end
+        end
+      end
+    end
+  end
+
   // LINE FIELDS
   logic lookup_q;
   logic [LINE_ADDR_W-1:0] lookup_line_q;
@@ -279,6 +298,19 @@ module lam_sfilt_formal
   assign victim_holders = valid_q[row_set][victim_way]
       ? (holders_q[row_set][victim_way] & ~unresp) : '0;
   assign reserve_request = lookup_q && reserve_valid && (candidate != '0);
+
+  // The victim comes from the candidates whose write queue has room, and
+  // from every candidate only when none has room.
+  logic [WAYS-1:0] room;
+  logic [WAYS-1:0] pool;
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      room[way] = (dut.queue_count_q[way] <= COUNT_W'(ROOM_LIMIT));
+    end
+  end
+
+  assign pool = ((candidate & room) != '0) ? (candidate & room) : candidate;
 
   always_comb begin
     for (int slot = 0; slot < RECALL_SLOTS; slot++) begin
@@ -436,16 +468,12 @@ module lam_sfilt_formal
   end
 
   // PROPERTIES
-  logic [COUNT_W-1:0] queued;
-  word_t stored;
   int unsigned busy_count;
   int unsigned recalling_count;
 
   always_comb begin
     busy_count = 0;
     recalling_count = 0;
-    stored = '0;
-    queued = '0;
     if (rst_n) begin
 
       // one line per way: valid ways of a set hold different lines, and a
@@ -479,9 +507,9 @@ module lam_sfilt_formal
       // a pinned way is never a victim, never recalled by the walk and
       // never retagged: only a release writes it
       if (reserve_take || reserve_recall) begin
-        assert (reserve_request && candidate[victim_way]);
+        assert (reserve_request && pool[victim_way]);
         assert (!pinned_q[row_set][victim_way] && !recalling_q[row_set][victim_way]);
-        if ((candidate & ~valid_q[row_set]) != '0) begin
+        if ((pool & ~valid_q[row_set]) != '0) begin
           assert (!valid_q[row_set][victim_way]);
         end
       end
@@ -658,19 +686,12 @@ module lam_sfilt_formal
         end
       end
 
-      // stored words: the RAM with the queued writes on top, oldest first
+      // stored words
       for (int set = 0; set < SETS; set++) begin
         for (int way = 0; way < WAYS; way++) begin
-          stored = ram_q[way][set];
-          for (int index = 0; index < QUEUE_DEPTH; index++) begin
-            if ((COUNT_W'(index) < dut.queue_count_q[way])
-                && (unit_queue[way][index].set == SET_W'(set))) begin
-              stored = unit_queue[way][index].word;
-            end
-          end
           if (valid_q[set][way]) begin
-            assert (stored.tag == tag_q[set][way]);
-            assert (stored.holders == holders_q[set][way]);
+            assert (unit_word[set][way].tag == tag_q[set][way]);
+            assert (unit_word[set][way].holders == holders_q[set][way]);
           end
         end
       end
@@ -708,6 +729,111 @@ module lam_sfilt_formal
     end
   end
 
+  // ONE LINE A WAY
+  // No two valid ways of a set store one line, Recalling ways included, and
+  // a lookup's line matches one way of its row at most.
+  logic line_in_one_way;
+
+  always_comb begin
+    line_in_one_way = 1'b1;
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        for (int other = way + 1; other < WAYS; other++) begin
+          if (dut.valid_q[set][way] && dut.valid_q[set][other]
+              && (unit_word[set][way].tag == unit_word[set][other].tag)) begin
+            line_in_one_way = 1'b0;
+          end
+        end
+      end
+    end
+    if (lookup_q && ((dut.row_match & (dut.row_match - 1'b1)) != '0)) begin
+      line_in_one_way = 1'b0;
+    end
+    if (rst_n) begin
+      line_in_one_way_a : assert (line_in_one_way);
+    end
+  end
+
+  // PINNED WAYS KEPT
+  // A pinned way is never a victim, never Recalling, never taken by a walk
+  // recall, and only a release of its own line writes it. Unless this
+  // cycle's release ends the pin, the way is still valid and pinned with
+  // the same line in the next cycle.
+  logic [SETS-1:0][WAYS-1:0] pin_stays;
+  logic [SETS-1:0][WAYS-1:0] pin_stays_q;
+  logic [SETS-1:0][WAYS-1:0][TAG_BITS-1:0] pinned_tag_q;
+  logic pinned_way_kept;
+
+  always_comb begin
+    pin_stays = dut.pinned_q;
+    if (dut.release_keep) begin
+      pin_stays[release_set][release_way] = 1'b0;
+    end
+
+    pinned_way_kept = ((dut.pinned_q & dut.recalling_q) == '0);
+    if ((reserve_take || reserve_recall) && dut.pinned_q[dut.row_set_q][victim_way]) begin
+      pinned_way_kept = 1'b0;
+    end
+    if (walk_start && dut.pinned_q[walk_set][walk_way]) begin
+      pinned_way_kept = 1'b0;
+    end
+    if (end_valid && dut.pinned_q[dut.end_entry.set][dut.end_entry.way]) begin
+      pinned_way_kept = 1'b0;
+    end
+    for (int push = 1; push < 3; push++) begin
+      if (dut.push_valid[push] && dut.pinned_q[unit_push[push].set][dut.push_way[push]]) begin
+        pinned_way_kept = 1'b0;
+      end
+    end
+    if (dut.push_valid[0]
+        && (unit_push[0].word.tag != unit_word[unit_push[0].set][dut.push_way[0]].tag)) begin
+      pinned_way_kept = 1'b0;
+    end
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (pin_stays_q[set][way] && !(dut.valid_q[set][way] && dut.pinned_q[set][way]
+            && (unit_word[set][way].tag == pinned_tag_q[set][way]))) begin
+          pinned_way_kept = 1'b0;
+        end
+      end
+    end
+    if (rst_n) begin
+      pinned_way_kept_a : assert (pinned_way_kept);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pin_stays_q <= rst_n ? pin_stays : '0;
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        pinned_tag_q[set][way] <= unit_word[set][way].tag;
+      end
+    end
+  end
+
+  // WALK WAITS FOR A LOCK
+  // A walk row that finds a pinned way of the extent and loads nothing into
+  // the buffer is read again.
+  logic [WAYS-1:0] row_locked;
+  logic walk_wait_q;
+  logic [SET_W-1:0] walk_wait_set_q;
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      row_locked[way] = valid_now[dut.row_set_q][way] && pinned_now[dut.row_set_q][way]
+          && !recalling_now[dut.row_set_q][way]
+          && (tag_now[dut.row_set_q][way][TAG_BITS-1-:EXTENT_W] == walk_extent);
+    end
+    if (rst_n && walk_wait_q) begin
+      walk_waits_for_lock_a : assert (dut.walk_set_q == {1'b0, walk_wait_set_q});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    walk_wait_q <= rst_n && dut.row_walk_q && (row_locked != '0) && !dut.buffer_load;
+    walk_wait_set_q <= dut.row_set_q;
+  end
+
   // REACHABILITY
   int unsigned valid_count;
 
@@ -726,6 +852,8 @@ module lam_sfilt_formal
       cover (dut.queue_count_q[0] == COUNT_W'(2));
       cover (lookup_q && reserve_valid && (candidate == '0));
       cover ((valid_count == WAYS) && reserve_take);
+      cover (walk_wait_q);
+      cover ((reserve_take || reserve_recall) && (pin_stays_q[dut.row_set_q] != '0));
     end
   end
 
