@@ -242,6 +242,43 @@ module lam_sfilt_chk
     end
   end
 
+  // Every set written in the cycle before holds each line in one valid way
+  // at most. A way turns valid or changes its line only by a write, so the
+  // written sets are the only ones to check.
+  logic [PUSHES-1:0] written_q;
+  logic [PUSHES-1:0][SET_W-1:0] written_set_q;
+  logic [PUSHES-1:0] written_lines_apart;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else begin
+      written_q <= push_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    written_set_q <= push_set;
+  end
+
+  always_comb begin
+    for (int push = 0; push < PUSHES; push++) begin
+      written_lines_apart[push] = 1'b1;
+      for (int way = 0; way < WAYS; way++) begin
+        for (int other = way + 1; other < WAYS; other++) begin
+          if (valid_q[written_set_q[push]][way] && valid_q[written_set_q[push]][other]
+              && (shadow_q[written_set_q[push]][way].tag
+                  == shadow_q[written_set_q[push]][other].tag)) begin
+            written_lines_apart[push] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  line_in_one_way_a :
+  assert property ((written_q & ~written_lines_apart) == '0);
+
   hit_not_recalling_a :
   assert property (sfilt_intake_hit |-> row_valid[sfilt_intake_way]
       && !row_recalling[sfilt_intake_way]);
@@ -343,6 +380,38 @@ module lam_sfilt_chk
 
   release_write_pinned_a :
   assert property (push_valid[0] |-> pinned_q[push_set[0]][push_way[0]]);
+
+  // A pinned way is never a victim, never Recalling, never taken by a walk
+  // recall or a recall end, and only a release of its own line writes it.
+  // It stays valid and pinned until a release ends the pin.
+  logic [SETS-1:0][WAYS-1:0] pin_stays;
+  logic [SETS-1:0][WAYS-1:0] pin_stays_q;
+  logic pinned_way_taken;
+
+  always_comb begin
+    pin_stays = pinned_q;
+    if (release_keep) begin
+      pin_stays[release_set][lock_sfilt_release_way] = 1'b0;
+    end
+    pinned_way_taken = ((pinned_q & recalling_q) != '0)
+        || ((reserve_take || reserve_recall) && pinned_q[row_set_q][victim_way])
+        || (walk_start && pinned_q[buffer_set_q][buffer_way_q])
+        || (end_valid && pinned_q[slot_set[end_slot]][slot_way[end_slot]])
+        || (push_valid[1] && pinned_q[push_set[1]][push_way[1]])
+        || (push_valid[2] && pinned_q[push_set[2]][push_way[2]])
+        || (push_valid[0] && (shadow_q[push_set[0]][push_way[0]].tag != pushes[0].word.tag));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_stays_q <= '0;
+    end else begin
+      pin_stays_q <= pin_stays;
+    end
+  end
+
+  pinned_way_kept_a :
+  assert property (!pinned_way_taken && ((pin_stays_q & ~(valid_q & pinned_q)) == '0));
 
   // WRITE QUEUES
   for (genvar way = 0; way < WAYS; way++) begin : gen_queue
