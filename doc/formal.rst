@@ -582,7 +582,9 @@ done). The release and the recall end of a cycle are applied before the
 lookup at intake 2 is compared with the shadow, as the unit's row view does.
 The unit's choice of victim way and recall slot, and the way a walk recall
 takes, are read from inside the unit, checked against the shadow, and then
-followed by it.
+followed by it. The victim is checked against the pool the unit chooses
+from: the candidates whose write queue holds at most one write, or every
+candidate when none has room.
 
 Assumptions
 ~~~~~~~~~~~
@@ -613,18 +615,17 @@ otherwise free. The lock entry of a reservation is free as well, since no
 property needs one reservation an entry. Nor is it assumed that no line of
 the extent is locked during a walk.
 
-The slice as merged does not keep the first reservation rule. With the
-filter connected to the intake and the lock table, the top-level tests
-``bi_recalling_line`` and ``bi_random`` (default build, seed 1) report
-``reserve_after_miss_m``: a READ_S reserves a way for a line that its lookup
-found Recalling. In ``bi_random`` this is followed in slice 1 by
-``row_line_in_one_way_a`` (ways 6 and 7 of one row hold one line, for at
-least 18 cycles) and by ``hit_way_holds_line_a`` of ``lam_lock_chk``. Both
-tests still report PASS, because the testbench does not fail a run on a
-checker's failure. The proof below holds only under the rule, so it does not
-yet cover the filter as the slice drives it. Either the intake must not
-reserve for a Recalling line, or the property must allow a second way for a
-line whose way is Recalling and the proof must be run without the rule.
+The lock table asks for no reservation while its entry's line sits in a
+Recalling way, so the slice keeps the first reservation rule. We ran
+``bi_recalling_line`` and ``bi_random`` (default build, seed 1) on the
+current RTL. Both passed, and neither log holds a failure of
+``reserve_after_miss_m`` or of any other assertion or assumption. To see
+that the rule was exercised, we ran both tests once more with a copy of the
+checker, kept out of the repository, that counted events in each slice.
+``bi_random`` had 9 lookups a slice that found their line Recalling and 96
+and 90 reservations, and ``bi_recalling_line`` had 1 such lookup and 9
+reservations a slice. No reservation came with a lookup that found its line
+Recalling.
 
 In simulation the checker states the pin, release, tracker and walk rules as
 assertions on the unit's inputs (``pin_hit_way_a``, ``pin_or_reserve_a``,
@@ -635,6 +636,10 @@ rules as ``reserve_after_miss_m`` and ``reserve_line_once_m``.
 Properties
 ~~~~~~~~~~
 
+The first two rows are the closure properties of the filter. The harness
+states each of them as one named assertion on the unit's own state, and
+``lam_sfilt_chk`` has a concurrent assertion of the same name.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 50 30
@@ -642,23 +647,32 @@ Properties
    * - Property
      - Statement
      - Simulation assertions
-   * - One line a way
-     - The valid ways of a set hold different lines, Recalling ways
-       included. A lookup matches its line in one way at most, and its hit,
-       way, holders and recall slot are those of the shadow, so the row seen
-       through the write queue, the last write and this cycle's release and
-       recall end has every write made before it.
-     - ``one_way_per_line_a``, ``row_line_in_one_way_a``,
-       ``row_sees_every_write_a``, ``hit_not_recalling_a``,
-       ``recalling_names_slot_a``
-   * - Pinned ways kept
-     - A victim is neither pinned nor Recalling, and an invalid candidate is
-       taken before a valid one. A walk recall takes only a valid way that is
-       neither pinned nor Recalling. Only a release writes a pinned way, so
-       a locked line's way is never given away.
-     - ``victim_candidate_a``, ``victim_invalid_first_a``,
+   * - One line a way (``line_in_one_way_a``)
+     - No two valid ways of a set hold the same line, Recalling ways
+       included. A way's line is the tag of its stored word, the RAM with
+       the queued writes on top, so a way holds one line at a time. A
+       lookup's line matches one way of its row at most.
+     - ``line_in_one_way_a``, ``row_line_in_one_way_a``,
+       ``one_way_per_line_a``
+   * - Pinned way kept (``pinned_way_kept_a``)
+     - A way that a lock entry pins is never picked as victim, never
+       Recalling, never taken by a walk recall and never written by a recall
+       end or a reservation. A release of a pinned way writes the line the
+       way holds. Unless a release ends the pin, a pinned way is still valid
+       and pinned with the same line in the next cycle.
+     - ``pinned_way_kept_a``, ``victim_candidate_a``,
        ``walk_recall_free_way_a``, ``retag_not_pinned_a``,
        ``reserve_write_not_pinned_a``, ``release_write_pinned_a``
+   * - Lookup
+     - The hit, way, holders and recall slot of a lookup are those of the
+       shadow, so the row seen through the write queue, the last write and
+       this cycle's release and recall end has every write made before it.
+     - ``row_sees_every_write_a``, ``hit_not_recalling_a``,
+       ``recalling_names_slot_a``
+   * - Victim
+     - A victim is in the pool, and an invalid way of the pool is taken
+       before a valid one.
+     - ``victim_pool_a``, ``victim_in_pool_a``, ``victim_invalid_first_a``
    * - Recalling ways and slots
      - Each busy slot names a Recalling way, no two busy slots name one way,
        and there are as many Recalling ways as busy slots. A Recalling way
@@ -687,53 +701,71 @@ Properties
      - An offered recall is of a busy slot that the tracker has neither
        taken nor reported, with the victim's line and a nonempty host mask.
      - ``recall_offer_busy_a``
+   * - Walk waits at a lock (``walk_waits_for_lock_a``)
+     - A walk row that finds a valid, pinned way of the extent that is not
+       Recalling, and loads nothing into the buffer, is followed by a read
+       of the same set.
+     - ``walk_waits_for_lock_a``
 
-``row_line_in_one_way_a``, ``slot_way_keeps_victim_a``,
-``walk_end_same_line_a``, ``recall_end_own_way_a`` and the two reservation
-rules were added to ``lam_sfilt_chk`` with this proof, together with
-``end_line_not_held_a`` and ``end_lines_apart_a`` below, and
-``reserve_not_refused_a`` for the reservation row. The Makefile does not yet
-include the unit test targets, so they were run as ``make -f Makefile -f
-dv/sfilt/sfilt.mk sfilt-test`` and likewise for ``bitrk-test``.
-``sfilt-test`` (seed 1) passed at 512 and at 64 sets with them bound, and neither log holds an
-assertion failure. The target looks only for the testbench's own pass line:
-a copy of the checker with a broken ``reserve_not_refused_a`` printed its
-failures and still passed, so the logs must be searched as well.
+The checker's ``line_in_one_way_a`` looks at the sets written in the cycle
+before, up to three. A way turns valid or changes its line only by a write,
+so this covers every set over a run, and it keeps the check cheap at 512
+sets. Its ``pinned_way_kept_a`` remembers the pinned ways that no release
+ends in a cycle and checks them in the next, and checks the line a release
+writes against the checker's copy of the way RAMs.
+
+The Makefile does not include the unit test targets, so the filter
+testbench is run as ``make -f Makefile -f dv/sfilt/sfilt.mk sfilt-test``.
+It passed (seed 1) at 512 and at 64 sets with the two new assertions bound, and neither log holds an assertion failure. A copy of the
+checker with both assertions inverted, run at 64 sets for 2,000 cycles,
+failed each of them within the first 100 cycles. The simulator then exited
+with an error and ``sfilt-test`` reported the run failed, so the target
+does catch a failing assertion. With both assertions bound, ``smoke``,
+``set_pressure`` and the 22 tests of the BI list in ``dv/tests.mk``, from
+``bi_checker`` to ``bi_corner_cases``, passed on the default build with
+seed 1, and no log holds an assertion failure.
 
 For the induction step the harness also asserts that the unit's valid,
 pinned and Recalling bits, slot records, send bits and done bits equal the
-shadow, that the stored word of every valid way (the RAM with the queued
-writes on top, oldest first) is the shadow's tag and holders, that the last
-write made is in the RAM, that the row read data is the RAM word unless the
-last write changed it, and that a loaded walk buffer holds a valid way that
-is neither pinned nor Recalling, with the shadow's word. It asserts that no
-valid way holds the line a waiting reservation will take, and that no two
-waiting reservations are for one line (``end_line_not_held_a`` and
-``end_lines_apart_a`` in simulation).
+shadow, that the stored word of every valid way is the shadow's tag and
+holders, that the last write made is in the RAM, that the row read data is
+the RAM word unless the last write changed it, and that a loaded walk buffer
+holds a valid way that is neither pinned nor Recalling, with the shadow's
+word. It asserts that no valid way holds the line a waiting reservation will
+take, and that no two waiting reservations are for one line
+(``end_line_not_held_a`` and ``end_lines_apart_a`` in simulation). It maps
+the two-word way RAMs to flops, and it asserts that every tag held (in the
+shadow, in a busy slot, in the write queues and in the last write) is one of
+the presented lines. Without those assertions the induction step had not
+finished when it was stopped after 31 minutes.
+
+The first run of the ``prove`` task on the current RTL failed in the
+induction step at the invalid-first assertion. The harness still took the
+invalid way among every candidate, while the unit now chooses among the
+candidates with queue room first. With the assertion stated over the pool,
+the task passed. The three named properties were then added, and the task
+passed again with no new induction assertion. Both runs were made on the
+unit with the walk's hold at a set with a locked line of the extent.
 
 The ``prove`` task closes by induction over one step (smtbmc with
-Bitwuzla), so the properties hold at every depth. It maps the two-word way
-RAMs to flops, and it asserts that every tag held (in the shadow, in a busy
-slot, in the write queues and in the last write) is one of the presented
-lines. Without those assertions the induction step had not finished when it
-was stopped after 31 minutes. The ``cover`` task (smtbmc with Yices)
-reaches, within 14 cycles, a reservation that starts a recall, the end of a
-reservation's recall and of a walk's recall, a lookup of a Recalling line, a
-hit in the cycle after a reservation was taken, a release and a recall end in
-one cycle, two writes in one way's queue, a reservation refused with every
-way pinned or Recalling, and a reservation taken at once while all eight
-ways of set 0 are valid.
+Bitwuzla). Its base case checks the cycle after reset, and the step holds
+from any state that meets every assertion, so the properties hold at every
+depth. A run of the same task with Yices was stopped after 870 s of
+processor time in its induction step, more than the whole Bitwuzla run, so
+Bitwuzla stays.
 
-Both runs were made on the filter as it was before the walk learned to hold
-at a set with a locked line of the extent. That change touches only the
-walk's set counter, which no property or induction assertion reads, but the
-proof was not run again on it to the end: the run on the merged unit was
-started and had not finished when this note was written.
+The ``cover`` task (smtbmc with Yices) searches to depth 20 and reaches
+every cover statement within 14 cycles: a reservation that starts a recall,
+the end of a reservation's recall and of a walk's recall, a lookup of a
+Recalling line, a hit in the cycle after a reservation was taken, a release
+and a recall end in one cycle, two writes in one way's queue, a reservation
+refused with every way pinned or Recalling, a reservation taken at once
+while all eight ways of set 0 are valid, a walk row held at a pinned way of
+the extent, and a reservation in a set with a way that stays pinned.
 
-Before the prove task closed, a bounded check of the same properties
-without the induction assertions passed from reset to depth 10 (cycles 0 to
-9) and was then stopped, since the induction covers it. That check is not in
-``FORMAL_TASKS``.
+The two tasks take about 940 s of processor time together, well over what
+CI allows, so they stay in ``FORMAL_FULL_TASKS`` and run with ``make formal
+FULL=1``.
 
 Not proved here:
 
@@ -741,9 +773,13 @@ Not proved here:
   to three different sets, so with two sets a queue holds at most two. The
   bound of three is proved, but the case that meets it is not reached.
 * The walk's end: that every line of the extent with a removed host is
-  recalled, that the walk holds at a set while a line of the extent is
-  locked there (``walk_waits_for_lock_a`` in simulation), and that it
-  reports done only after its recalls end.
+  recalled, that the walk leaves a held set once the entry frees, and that
+  it reports done only after its recalls end. Only the walk's hold at one
+  row is proved.
+* That every locked line of the extent sits in a pinned way when the walk
+  reads its set. A line whose reservation still waits for its recall holds
+  no way yet, and the walk does not wait for it. This rests on the drain,
+  which the harness does not model.
 * The choice among valid candidates (the pseudo-LRU order) and the recall
   event output.
 * The assumptions. They are not proved of the intake and the lock table.
@@ -963,13 +999,13 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
    * - ``lam_sfilt`` ``prove``
      - Snoop filter, 2 sets x 8 ways, 8 recall slots
      - Induction, k = 1
-     - 1778 s
-     - 890 s
+     - 2037 s
+     - 754 s
    * - ``lam_sfilt`` ``cover``
      - Snoop filter, 2 sets x 8 ways, 8 recall slots
-     - Cover, 9 of 9 within 14 cycles
-     - 255 s
-     - 130 s
+     - Cover, 11 of 11 within 14 cycles
+     - 425 s
+     - 186 s
    * - ``lam_bi_trk`` ``bound``
      - BI tracker, 136 sources, 8 hosts
      - Bounded, depth 12
@@ -994,9 +1030,12 @@ tasks alone, two at a time at a similar load, after the port queues were
 deepened from two to eight and before the route copy took the lock rows. The
 three rows of ``lam_mreq_wr`` are from a later run of those tasks alone, one
 at a time with the commands of ``make formal``, after the write slots began to
-carry their posting hosts. The rows of ``lam_sfilt`` and ``lam_bi_trk`` are
-from runs of those tasks alone with sby and the same scripts, up to five at a
-time beside simulations, at a load between 30 and 60. Tools were Yosys 0.69,
+carry their posting hosts. The rows of ``lam_bi_trk`` are from runs of those
+tasks alone with sby and the same scripts, up to five at a time beside
+simulations, at a load between 30 and 60. The two rows of ``lam_sfilt`` are
+from a later run of its two tasks side by side with sby and the same
+scripts, beside one other proof and simulations, at a load near 37, after
+the three named properties were added to its harness. Tools were Yosys 0.69,
 SBY 0.68, Bitwuzla 0.8.2 and Yices 2.7.0.
 
 When these assertions were first bound, ``make test`` on the default build
