@@ -1159,12 +1159,14 @@ the walk then reads that set again. Once every set is read, intake resumes,
 and the slice reports the walk done when no recall slot holds a line of the
 extent, its own or a reservation's. lam_xtbl then writes the extent.
 
-The walk skips pinned ways. After the drain a line of the extent can still be
-locked by a WRITE miss waiting for its write response or by a READ or READ_S
-miss waiting for its poison rewrite. Its entry writes its mask back when it
-frees, removed hosts included, so such a host keeps its copy. The interface
-specification has the walk wait for the pin, and this gap is a known
-weakness of the RTL.
+After the drain a line of the extent can still be locked by a WRITE miss
+waiting for its write response or by a READ or READ_S miss waiting for its
+poison rewrite. Its way is pinned and its mask lives in the lock entry, so
+the walk reads that set again until the entry has freed and written the mask
+back, and only then recalls the removed hosts. A line whose reservation
+still waits for its recall is in no way yet, and the walk does not wait for
+it. That case relies on the drain to have completed the request, which no
+test or proof checks.
 
 Reset and build option
 ~~~~~~~~~~~~~~~~~~~~~~
