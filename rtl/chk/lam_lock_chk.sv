@@ -14,6 +14,7 @@ module lam_lock_chk
     input logic       [    ENTRIES-1:0]                  valid_q,
     input logic       [    ENTRIES-1:0][LINE_ADDR_W-1:0] line_q,
     input logic       [    ENTRIES-1:0]                  next_valid_q,
+    input lam_link_t  [    ENTRIES-1:0]                  next_q,
     input logic                                          intake_lock_valid,
     input logic       [       WAYS-1:0][ LOCK_ROW_W-1:0] intake_lock_rows,
     input logic       [LINE_ADDR_W-1:0]                  intake_lock_line,
@@ -38,6 +39,7 @@ module lam_lock_chk
     input logic       [            2:0]                  release_push,
     input logic       [            2:0][ LOCK_IDX_W-1:0] release_push_lock,
     input logic                                          owner_park,
+    input logic                                          intake_lock_owner_valid,
     input logic       [ LOCK_IDX_W-1:0]                  intake_lock_owner_lock,
     input lam_link_t                                     intake_lock_owner_link,
     input logic       [    ENTRIES-1:0]                  park_q,
@@ -47,6 +49,11 @@ module lam_lock_chk
     input logic       [    ENTRIES-1:0]                  recall_q,
     input logic       [    ENTRIES-1:0][RECALL_IDX_W-1:0] recall_slot_q,
     input logic       [    ENTRIES-1:0]                  bi_q,
+    input logic       [    ENTRIES-1:0][  NUM_HOSTS-1:0] holders_q,
+    input logic       [  NUM_HOSTS-1:0]                  csr_lock_unresp,
+    input logic                                          issue_lock_holder_valid,
+    input logic                                          issue_lock_holder_add,
+    input logic       [ LOCK_IDX_W-1:0]                  issue_lock_holder_lock,
     input logic                                          sfilt_lock_hit,
     input logic       [SFILT_WAY_W-1:0]                  sfilt_lock_way,
     input logic                                          sfilt_lock_recalling,
@@ -61,6 +68,7 @@ module lam_lock_chk
     input logic                                          bi_lock_req_ready,
     input logic       [ LOCK_IDX_W-1:0]                  lock_bi_req_lock,
     input logic       [  NUM_HOSTS-1:0]                  lock_bi_req_hosts,
+    input logic       [LINE_ADDR_W-1:0]                  lock_bi_req_line,
     input logic                                          bi_lock_done_valid,
     input logic       [ LOCK_IDX_W-1:0]                  bi_lock_done_lock
     /* verilator lint_on UNUSEDSIGNAL */
@@ -174,6 +182,43 @@ module lam_lock_chk
     end
   end
 
+  // OWNER CLASS SHADOW
+  // The class of each entry's owner and the hosts marked when it was
+  // granted. An entry allocated in the cycle before has its owner at
+  // intake 3, where it may still be made to wait.
+  lam_class_e [ENTRIES-1:0]                  owner_class_q;
+  logic       [ENTRIES-1:0][  NUM_HOSTS-1:0] grant_marked_q;
+  logic       [ENTRIES-1:0]                  fresh_q;
+  logic                                      fresh_grant;
+
+  assign fresh_grant = intake_lock_owner_valid && !owner_park;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= '0;
+    end else begin
+      fresh_q <= '0;
+      if (intake_alloc) begin
+        fresh_q[intake_lock] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < 2; port++) begin
+      if (grant[port]) begin
+        owner_class_q[route[port].lock]  <= route[port].kind.cls;
+        grant_marked_q[route[port].lock] <= csr_lock_unresp;
+      end
+    end
+    if (fresh_grant) begin
+      grant_marked_q[intake_lock_owner_lock] <= csr_lock_unresp;
+    end
+    if (intake_alloc) begin
+      owner_class_q[intake_lock] <= intake_lock_kind.cls;
+    end
+  end
+
   // ENVIRONMENT
   // The formal proof takes these as assumptions, so the tests check them.
   fresh_waiter_m :
@@ -184,6 +229,29 @@ module lam_lock_chk
 
   write_final_from_owner_m :
   assume property (pipe_lock_final_valid |-> owned_q[pipe_lock_final_lock]);
+
+  // An allocation's owner is at intake 3 in the next cycle, where it has
+  // issued nothing and its request-buffer entry is not presented again.
+  fresh_owner_m :
+  assume property (intake_lock_owner_valid == (fresh_q != '0));
+
+  fresh_owner_lock_m :
+  assume property (intake_lock_owner_valid |-> fresh_q[intake_lock_owner_lock]);
+
+  fresh_owner_entry_m :
+  assume property (intake_lock_valid && intake_lock_owner_valid |->
+      intake_lock_rbuf != intake_lock_owner_link.rbuf);
+
+  fresh_owner_silent_m :
+  assume property (!(issue_lock_final_valid && fresh_q[issue_lock_final_lock])
+      && !(pipe_lock_final_valid && fresh_q[pipe_lock_final_lock])
+      && !(issue_lock_holder_valid && fresh_q[issue_lock_holder_lock]));
+
+  // Only a READ_S owner adds its host to the holders, and only an EVICT
+  // owner removes one.
+  holder_from_owner_m :
+  assume property (issue_lock_holder_valid |-> owned_q[issue_lock_holder_lock]
+      && (owner_class_q[issue_lock_holder_lock] == (issue_lock_holder_add ? CL_READ_S : CL_EVICT)));
 
   // CANDIDATES
   // Entry row * WAYS + w is the candidate of way w at that row. The row
@@ -300,6 +368,36 @@ module lam_lock_chk
 
     wait_needs_entry_a :
     assert property (reserve_q[lock] || recall_q[lock] || bi_q[lock] |-> valid_q[lock]);
+
+    // No holder, BI wait or recall wait appears while an owner that changes
+    // the line holds the entry. A host marked at the grant may stay in the
+    // mask, and counts again only if its mark is cleared.
+    changing_owner_clear_a :
+    assert property (owned_q[lock] && !fresh_q[lock] && changes_class(owner_class_q[lock]) |->
+        !bi_q[lock] && !recall_q[lock] && ((holders_q[lock] & ~grant_marked_q[lock]) == '0));
+  end
+
+  // CHANGING GRANTS
+  // An owner that changes the line goes ahead, at intake 3 or at either
+  // handoff port, only while its entry has no live holder, no host added in
+  // that cycle, no BI wait and no recall wait.
+  logic [2:0] change_grant;
+  logic [2:0][LOCK_IDX_W-1:0] change_grant_lock;
+
+  assign change_grant[0] = fresh_grant && changes_class(intake_lock_owner_link.kind.cls);
+  assign change_grant_lock[0] = intake_lock_owner_lock;
+  assign change_grant[1] = lock_issue_route_valid && changes_class(lock_issue_route.kind.cls);
+  assign change_grant_lock[1] = lock_issue_route.lock;
+  assign change_grant[2] = lock_release_route_valid && changes_class(lock_release_route.kind.cls);
+  assign change_grant_lock[2] = lock_release_route.lock;
+
+  for (genvar path = 0; path < 3; path++) begin : gen_change_grant
+    change_grant_clear_a :
+    assert property (change_grant[path] |->
+        ((holders_q[change_grant_lock[path]] & ~csr_lock_unresp) == '0)
+        && !bi_q[change_grant_lock[path]] && !recall_q[change_grant_lock[path]]
+        && !(issue_lock_holder_valid && issue_lock_holder_add
+             && (issue_lock_holder_lock == change_grant_lock[path])));
   end
 
   // FREE
@@ -334,6 +432,17 @@ module lam_lock_chk
   bi_request_parked_a :
   assert property (lock_bi_req_valid |->
       park_q[lock_bi_req_lock] && !bi_q[lock_bi_req_lock] && (lock_bi_req_hosts != '0));
+
+  // A BI request is for the line of an entry whose oldest waiter changes it,
+  // and names exactly the entry's live holders.
+  bi_request_holders_a :
+  assert property (lock_bi_req_valid |-> !owned_q[lock_bi_req_lock]
+      && !recall_q[lock_bi_req_lock]
+      && waiting_q[next_q[lock_bi_req_lock].rbuf]
+      && (waiter_lock_q[next_q[lock_bi_req_lock].rbuf] == lock_bi_req_lock)
+      && changes_class(waiter_kind_q[next_q[lock_bi_req_lock].rbuf].cls)
+      && (lock_bi_req_hosts == (holders_q[lock_bi_req_lock] & ~csr_lock_unresp))
+      && (lock_bi_req_line == line_q[lock_bi_req_lock]));
 
   bi_done_expected_a :
   assert property (bi_lock_done_valid |-> park_q[bi_lock_done_lock] && (bi_q[bi_lock_done_lock]
@@ -444,6 +553,7 @@ bind lam_lock lam_lock_chk #(
     .valid_q                 (valid_q),
     .line_q                  (line_q),
     .next_valid_q            (next_valid_q),
+    .next_q                  (next_q),
     .intake_lock_valid       (intake_lock_valid),
     .intake_lock_rows        (intake_lock_rows),
     .intake_lock_line        (intake_lock_line),
@@ -468,6 +578,7 @@ bind lam_lock lam_lock_chk #(
     .release_push            (release_push),
     .release_push_lock       (release_push_lock),
     .owner_park              (owner_park),
+    .intake_lock_owner_valid (intake_lock_owner_valid),
     .intake_lock_owner_lock  (intake_lock_owner_lock),
     .intake_lock_owner_link  (intake_lock_owner_link),
     .park_q                  (park_q),
@@ -477,6 +588,11 @@ bind lam_lock lam_lock_chk #(
     .recall_q                (recall_q),
     .recall_slot_q           (recall_slot_q),
     .bi_q                    (bi_q),
+    .holders_q               (holders_q),
+    .csr_lock_unresp         (csr_lock_unresp),
+    .issue_lock_holder_valid (issue_lock_holder_valid),
+    .issue_lock_holder_add   (issue_lock_holder_add),
+    .issue_lock_holder_lock  (issue_lock_holder_lock),
     .sfilt_lock_hit          (sfilt_lock_hit),
     .sfilt_lock_way          (sfilt_lock_way),
     .sfilt_lock_recalling    (sfilt_lock_recalling),
@@ -491,6 +607,7 @@ bind lam_lock lam_lock_chk #(
     .bi_lock_req_ready       (bi_lock_req_ready),
     .lock_bi_req_lock        (lock_bi_req_lock),
     .lock_bi_req_hosts       (lock_bi_req_hosts),
+    .lock_bi_req_line        (lock_bi_req_line),
     .bi_lock_done_valid      (bi_lock_done_valid),
     .bi_lock_done_lock       (bi_lock_done_lock)
 );
