@@ -69,6 +69,7 @@ model:
 # cover reached.
 FORMAL_TASKS := \
   lam_lock:prove_skewed lam_lock:prove_one_row lam_lock:cover_skewed lam_lock:cover_one_row \
+  lam_lock:prove_holders lam_lock:cover_holders \
   lam_lock_mfifo:prove_two_ports lam_lock_mfifo:prove_four_ports lam_lock_mfifo:prove_free_list \
   lam_lock_mfifo:cover_two_ports lam_lock_mfifo:cover_four_ports lam_lock_mfifo:cover_free_list \
   lam_rbuf:prove lam_rbuf:cover \

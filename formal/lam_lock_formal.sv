@@ -8,6 +8,7 @@ module lam_lock_formal
     parameter int unsigned LINES = 8,
     parameter int unsigned SLOTS = 2,  // request-buffer entries per host
     parameter int unsigned RELEASE_BOUND = ROWS * WAYS - 1,  // cycles an entry goes unowned
+    parameter bit LAM_BI = 1'b0,
 
     localparam int unsigned ENTRIES = ROWS * WAYS,
     localparam int unsigned ENTRY_W = $clog2(ENTRIES),
@@ -42,7 +43,31 @@ module lam_lock_formal
     input logic [    ENTRY_W-1:0] hint_lock,
     input logic [CACHE_IDX_W-1:0] hint_entry,
     input logic [    ENTRY_W-1:0] issue_line_lock,
-    input logic [    ENTRY_W-1:0] miss_line_lock
+    input logic [    ENTRY_W-1:0] miss_line_lock,
+
+    // filter, tracker and holder inputs, which only LAM_BI reads
+    input logic [   NUM_HOSTS-1:0] unresp,
+    input logic                    lookup_hit,
+    input logic [ SFILT_WAY_W-1:0] lookup_way,
+    input logic [   NUM_HOSTS-1:0] lookup_holders,
+    input logic                    lookup_recalling,
+    input logic [RECALL_IDX_W-1:0] lookup_recall_slot,
+    input logic                    owner_blocked,
+    input logic                    reserve_done_now,
+    input logic                    reserve_wait_now,
+    input logic [ SFILT_WAY_W-1:0] reserve_way,
+    input logic                    reserve_end_valid,
+    input logic [     ENTRY_W-1:0] reserve_end_lock,
+    input logic [ SFILT_WAY_W-1:0] reserve_end_way,
+    input logic                    recall_end_valid,
+    input logic [RECALL_IDX_W-1:0] recall_end_slot,
+    input logic                    bi_ready,
+    input logic                    bi_done_valid,
+    input logic [     ENTRY_W-1:0] bi_done_lock,
+    input logic                    holder_valid,
+    input logic                    holder_add,
+    input logic [     ENTRY_W-1:0] holder_lock,
+    input logic [      HOST_W-1:0] holder_host
 );
 
   // RESET
@@ -89,6 +114,12 @@ module lam_lock_formal
   logic [LINE_ADDR_W-1:0] unused_miss_line;
   logic [ENTRIES-1:0] lock_busy;
   logic [ENTRIES-1:0] valid_past_q;
+  logic lock_intake_covered;
+  logic lock_intake_owner_wait;
+  logic lock_bi_req_valid;
+  logic [LOCK_IDX_W-1:0] lock_bi_req_lock;
+  logic [LINE_ADDR_W-1:0] lock_bi_req_line;
+  logic [NUM_HOSTS-1:0] lock_bi_req_hosts;
 
   // Rows and ways are powers of two, and entry row * WAYS + w is the
   // candidate of way w at that row. Way 0 takes its row from the line's low
@@ -121,12 +152,36 @@ module lam_lock_formal
     end
   end
 
-  // The proof covers the lock table without back-invalidation, whose
-  // inputs are tied off.
+  // INTAKE 3
+  // The owner of an allocation is at intake 3 in the next cycle, and so is
+  // the reservation of a READ_S whose entry had neither a way nor a
+  // reservation. Without LAM_BI the table reads neither.
+  logic fresh_valid_q;  // owner at intake 3
+  logic [ENTRY_W-1:0] fresh_lock_q;
+  logic [ID_W-1:0] fresh_id_q;
+  lam_kind_t fresh_kind_q;
+  logic reserve_ask;
+  logic reserve_valid_q;
+  logic [ENTRY_W-1:0] reserve_lock_q;
+  logic [ID_W-1:0] reserve_id_q;
+
+  assign reserve_ask = request_valid && !lock_intake_stall && (request_kind.cls == CL_READ_S)
+      && !unresp[request_host] && !lock_intake_covered;
+
+  always_ff @(posedge clk) begin
+    fresh_valid_q <= rst_n && request_valid && lock_intake_owner;
+    fresh_lock_q <= ENTRY_W'(lock_intake_lock);
+    fresh_id_q <= request_id;
+    fresh_kind_q <= request_kind;
+    reserve_valid_q <= rst_n && reserve_ask;
+    reserve_lock_q <= ENTRY_W'(lock_intake_lock);
+    reserve_id_q <= request_id;
+  end
+
   lam_lock #(
       .ROWS  (ROWS),
       .WAYS  (WAYS),
-      .LAM_BI(1'b0)
+      .LAM_BI(LAM_BI)
   ) dut (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -157,48 +212,48 @@ module lam_lock_formal
       .lock_release_route_valid(lock_release_route_valid),
       .lock_release_route      (lock_release_route),
       .lock_release_route_blocked(),
-      .csr_lock_unresp         ('0),
-      .sfilt_lock_hit          (1'b0),
-      .sfilt_lock_way          ('0),
-      .sfilt_lock_holders      ('0),
-      .sfilt_lock_recalling    (1'b0),
-      .sfilt_lock_recall_slot  ('0),
+      .csr_lock_unresp         (unresp),
+      .sfilt_lock_hit          (lookup_hit),
+      .sfilt_lock_way          (lookup_way),
+      .sfilt_lock_holders      (lookup_holders),
+      .sfilt_lock_recalling    (lookup_recalling),
+      .sfilt_lock_recall_slot  (lookup_recall_slot),
       .lock_sfilt_pin_valid    (),
       .lock_sfilt_pin_way      (),
-      .lock_intake_covered     (),
-      .intake_lock_owner_valid (1'b0),
-      .intake_lock_owner_lock  ('0),
-      .intake_lock_owner_link  ('0),
-      .intake_lock_owner_blocked(1'b0),
-      .lock_intake_owner_wait  (),
-      .intake_lock_reserve_valid(1'b0),
-      .intake_lock_reserve_lock('0),
-      .intake_lock_reserve_done(1'b0),
-      .intake_lock_reserve_wait(1'b0),
-      .intake_lock_reserve_way ('0),
-      .sfilt_lock_reserve_done_valid(1'b0),
-      .sfilt_lock_reserve_done_lock('0),
-      .sfilt_lock_reserve_done_way('0),
-      .sfilt_lock_recall_done_valid(1'b0),
-      .sfilt_lock_recall_done_slot('0),
+      .lock_intake_covered     (lock_intake_covered),
+      .intake_lock_owner_valid (fresh_valid_q),
+      .intake_lock_owner_lock  (LOCK_IDX_W'(fresh_lock_q)),
+      .intake_lock_owner_link  ('{rbuf: RBUF_IDX_W'(fresh_id_q), kind: fresh_kind_q}),
+      .intake_lock_owner_blocked(owner_blocked),
+      .lock_intake_owner_wait  (lock_intake_owner_wait),
+      .intake_lock_reserve_valid(reserve_valid_q),
+      .intake_lock_reserve_lock(LOCK_IDX_W'(reserve_lock_q)),
+      .intake_lock_reserve_done(reserve_valid_q && reserve_done_now),
+      .intake_lock_reserve_wait(reserve_valid_q && reserve_wait_now),
+      .intake_lock_reserve_way (reserve_way),
+      .sfilt_lock_reserve_done_valid(reserve_end_valid),
+      .sfilt_lock_reserve_done_lock(LOCK_IDX_W'(reserve_end_lock)),
+      .sfilt_lock_reserve_done_way(reserve_end_way),
+      .sfilt_lock_recall_done_valid(recall_end_valid),
+      .sfilt_lock_recall_done_slot(recall_end_slot),
       .lock_sfilt_release_valid(),
       .lock_sfilt_release_line (),
       .lock_sfilt_release_way  (),
       .lock_sfilt_release_holders(),
-      .lock_bi_req_valid       (),
-      .lock_bi_req_lock        (),
-      .lock_bi_req_line        (),
-      .lock_bi_req_hosts       (),
-      .bi_lock_req_ready       (1'b0),
-      .bi_lock_done_valid      (1'b0),
-      .bi_lock_done_lock       ('0),
-      .issue_lock_grant_lock   ('0),
-      .issue_lock_grant_host   ('0),
+      .lock_bi_req_valid       (lock_bi_req_valid),
+      .lock_bi_req_lock        (lock_bi_req_lock),
+      .lock_bi_req_line        (lock_bi_req_line),
+      .lock_bi_req_hosts       (lock_bi_req_hosts),
+      .bi_lock_req_ready       (bi_ready),
+      .bi_lock_done_valid      (bi_done_valid),
+      .bi_lock_done_lock       (LOCK_IDX_W'(bi_done_lock)),
+      .issue_lock_grant_lock   (LOCK_IDX_W'(holder_lock)),
+      .issue_lock_grant_host   (holder_host),
       .lock_issue_grantable    (),
-      .issue_lock_holder_valid (1'b0),
-      .issue_lock_holder_add   (1'b0),
-      .issue_lock_holder_lock  ('0),
-      .issue_lock_holder_host  ('0),
+      .issue_lock_holder_valid (holder_valid),
+      .issue_lock_holder_add   (holder_add),
+      .issue_lock_holder_lock  (LOCK_IDX_W'(holder_lock)),
+      .issue_lock_holder_host  (holder_host),
       .lock_tag_unpin_valid    (unused_unpin_valid),
       .lock_tag_unpin_entry    (unused_unpin_entry),
       .lock_rbuf_link_valid    (lock_rbuf_link_valid),
@@ -224,6 +279,12 @@ module lam_lock_formal
   lam_kind_t [IDS-1:0] waiter_kind_q;
   logic [IDS-1:0][COUNT_W-1:0] handoffs_left_q;  // handoffs of its entry until it owns
 
+  // With LAM_BI, per lock entry also the class of its owner and the hosts
+  // that were marked when that owner was granted.
+  lam_class_e [ENTRIES-1:0] owner_class_q;
+  logic [ENTRIES-1:0][NUM_HOSTS-1:0] grant_marked_q;
+  logic [ENTRIES-1:0] bi_ended_q;  // BIs done since the last grant, for the covers
+
   // EVENTS OF THE CYCLE
   logic allocate;
   logic append;
@@ -242,6 +303,9 @@ module lam_lock_formal
   logic [ENTRIES-1:0] held;  // live after this cycle's free
   logic [ENTRIES-1:0] line_match;
   logic [ENTRIES-1:0] lower_way;  // in a way below the request's entry
+  logic fresh_grant;  // owner at intake 3 goes ahead
+  logic fresh_park;  // owner at intake 3 waits in its entry
+  logic [ENTRIES-1:0] parked_next;
 
   assign allocate = request_valid && lock_intake_owner;
   assign append = request_valid && !lock_intake_stall && !lock_intake_owner;
@@ -252,6 +316,25 @@ module lam_lock_formal
   assign final_lock = {write_final_lock, issue_final_lock};
   assign free = dut.release_free;
   assign free_lock = ENTRY_W'(dut.release_lock);
+  assign fresh_grant = fresh_valid_q && !lock_intake_owner_wait;
+  assign fresh_park = fresh_valid_q && lock_intake_owner_wait;
+
+  // Park flags of the next cycle: set by a wait at a handoff or at intake 3,
+  // cleared by a wake into the release queue.
+  always_comb begin
+    parked_next = dut.park_q;
+    if (dut.release_push[2]) begin
+      parked_next[ENTRY_W'(dut.release_push_lock[2])] = 1'b0;
+    end
+    for (int port = 0; port < 2; port++) begin
+      if (dut.handoff_park[port]) begin
+        parked_next[ENTRY_W'(dut.handoff_lock[port])] = 1'b1;
+      end
+    end
+    if (fresh_park) begin
+      parked_next[fresh_lock_q] = 1'b1;
+    end
+  end
 
   always_comb begin
     final_entry = '0;
@@ -297,6 +380,42 @@ module lam_lock_formal
       end
       if (issue_final_valid && write_final_valid) begin
         assume (issue_final_lock != write_final_lock);
+      end
+    end
+  end
+
+  // With LAM_BI, the owner at intake 3 has issued nothing and keeps its
+  // request-buffer entry. Only a READ_S owner adds its host to the holders
+  // and only an EVICT owner removes one, from its grant to its final slot.
+  // The filter ends only a reservation that waits, and the tracker reports
+  // done only for an entry whose BIs it was asked for.
+  always_comb begin
+    if (LAM_BI && rst_n) begin
+      if (fresh_valid_q) begin
+        if (request_valid) begin
+          assume (request_id != fresh_id_q);
+        end
+        if (issue_final_valid) begin
+          assume (issue_final_lock != fresh_lock_q);
+        end
+        if (write_final_valid) begin
+          assume (write_final_lock != fresh_lock_q);
+        end
+        if (holder_valid) begin
+          assume (holder_lock != fresh_lock_q);
+        end
+      end
+      if (holder_valid) begin
+        assume (live_q[holder_lock] && owned_q[holder_lock]);
+        assume (owner_class_q[holder_lock] == (holder_add ? CL_READ_S : CL_EVICT));
+      end
+      assume (!(reserve_done_now && reserve_wait_now));
+      if (reserve_end_valid) begin
+        assume (dut.reserve_q[reserve_end_lock]);
+      end
+      if (bi_done_valid) begin
+        assume (dut.bi_q[bi_done_lock] || (lock_bi_req_valid && bi_ready
+            && (lock_bi_req_lock == LOCK_IDX_W'(bi_done_lock))));
       end
     end
   end
@@ -401,6 +520,53 @@ module lam_lock_formal
     end
   end
 
+  // HOLDER PROPERTIES
+  // An owner that changes the line is granted only while its entry has no
+  // live holder, no host added in that cycle, no BI wait and no recall
+  // wait. None of these appears while it owns. A BI request names exactly
+  // the live holders of an entry whose next owner changes the line.
+  function automatic logic clear_to_change(logic [ENTRY_W-1:0] lock);
+    return ((dut.holders_q[lock] & ~unresp) == '0) && !dut.bi_q[lock] && !dut.recall_q[lock]
+        && !(holder_valid && holder_add && (holder_lock == lock));
+  endfunction
+
+  logic [ENTRY_W-1:0] bi_lock;
+  logic [ID_W-1:0] bi_next_id;
+
+  assign bi_lock = ENTRY_W'(lock_bi_req_lock);
+  assign bi_next_id = order_q[bi_lock][0];
+
+  always_comb begin
+    if (LAM_BI && rst_n) begin
+      if (fresh_grant && changes_class(fresh_kind_q.cls)) begin
+        assert (clear_to_change(fresh_lock_q));
+      end
+      for (int port = 0; port < 2; port++) begin
+        if (grant[port] && changes_class(route[port].kind.cls)) begin
+          assert (clear_to_change(served_lock[port]));
+        end
+      end
+
+      for (int lock = 0; lock < ENTRIES; lock++) begin
+        if (owned_q[lock] && !(fresh_valid_q && (fresh_lock_q == lock))
+            && changes_class(owner_class_q[lock])) begin
+          assert (!dut.bi_q[lock] && !dut.recall_q[lock]);
+          assert ((dut.holders_q[lock] & ~grant_marked_q[lock]) == '0);
+        end
+      end
+
+      if (lock_bi_req_valid) begin
+        assert (lock_bi_req_lock < LOCK_IDX_W'(ENTRIES));
+        assert (live_q[bi_lock] && !owned_q[bi_lock] && (waiters_q[bi_lock] != '0));
+        assert (changes_class(waiter_kind_q[bi_next_id].cls));
+        assert (!dut.bi_q[bi_lock] && !dut.recall_q[bi_lock]);
+        assert (lock_bi_req_hosts == (dut.holders_q[bi_lock] & ~unresp));
+        assert (lock_bi_req_hosts != '0);
+        assert (lock_bi_req_line == LINE_ADDR_W'(entry_line_q[bi_lock]));
+      end
+    end
+  end
+
   // REACHABILITY
   // Each case must be reached, so that the assumptions are known not to
   // rule it out.
@@ -426,6 +592,24 @@ module lam_lock_formal
     always_comb begin
       if (rst_n) begin
         cover (request_valid && lock_intake_stall && (held != '1));
+      end
+    end
+  end
+
+  if (LAM_BI) begin : gen_holder_cover
+    always_comb begin
+      if (rst_n) begin
+        cover (fresh_park && changes_class(fresh_kind_q.cls)
+               && ((dut.holders_q[fresh_lock_q] & ~unresp) != '0));
+        cover (fresh_park && dut.recall_q[fresh_lock_q]);
+        cover (lock_bi_req_valid && bi_ready && (lock_bi_req_hosts != '1));
+        cover (dut.handoff_park[0] && holder_valid && holder_add
+               && (holder_lock == issue_final_lock));
+        cover (grant[1] && changes_class(route[1].kind.cls) && bi_ended_q[served_lock[1]]);
+        cover (grant[0] && changes_class(route[0].kind.cls) && holder_valid && !holder_add
+               && (holder_lock == issue_final_lock));
+        cover (fresh_grant && changes_class(fresh_kind_q.cls)
+               && (dut.holders_q[fresh_lock_q] != '0));
       end
     end
   end
@@ -478,7 +662,7 @@ module lam_lock_formal
         if (!live_q[lock]) begin
           assert (!owned_q[lock] && (waiters_q[lock] == '0));
         end
-        if (live_q[lock] && !owned_q[lock]) begin
+        if (live_q[lock] && !owned_q[lock] && !dut.park_q[lock]) begin
           assert (ownerless_q[lock] != '0);
         end else begin
           assert (ownerless_q[lock] == '0);
@@ -543,12 +727,62 @@ module lam_lock_formal
         end
       end
       for (int lock = 0; lock < ENTRIES; lock++) begin
-        assert (queued_count[lock] == 3'(live_q[lock] && !owned_q[lock]));
+        assert (queued_count[lock] == 3'(live_q[lock] && !owned_q[lock] && !dut.park_q[lock]));
         for (int slot = 0; slot < ENTRIES; slot++) begin
           if (stored_valid[slot] && (stored_lock[slot] == LOCK_IDX_W'(lock))) begin
             assert (ownerless_q[lock] + slot + 1 <= RELEASE_BOUND);
           end
         end
+      end
+    end
+  end
+
+  // With LAM_BI: a parked entry has no owner and a waiter, and a BI or
+  // recall wait belongs to a parked entry or its new owner. A reservation
+  // that waits, and one that intake 3 holds, has a READ_S waiting for it.
+  // The owner at intake 3 is its entry's only request.
+  logic [ENTRIES-1:0] read_s_waits;
+
+  always_comb begin
+    read_s_waits = '0;
+    for (int id = 0; id < IDS; id++) begin
+      if (waiting_q[id] && (waiter_kind_q[id].cls == CL_READ_S)) begin
+        read_s_waits[waiter_entry_q[id]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (LAM_BI && rst_n) begin
+      for (int lock = 0; lock < ENTRIES; lock++) begin
+        if (dut.park_q[lock]) begin
+          assert (live_q[lock] && !owned_q[lock] && (waiters_q[lock] != '0));
+        end
+        if (dut.bi_q[lock]) begin
+          assert (dut.park_q[lock]);
+        end
+        if (dut.recall_q[lock]) begin
+          assert (dut.park_q[lock] || (fresh_valid_q && (fresh_lock_q == lock)));
+        end
+        if (dut.reserve_q[lock]) begin
+          assert (read_s_waits[lock]);
+        end
+      end
+      if (reserve_valid_q) begin
+        if (fresh_valid_q) begin
+          assert ((fresh_id_q == reserve_id_q) && (fresh_lock_q == reserve_lock_q));
+          assert (fresh_kind_q.cls == CL_READ_S);
+        end else begin
+          assert (waiting_q[reserve_id_q] && (waiter_entry_q[reserve_id_q] == reserve_lock_q));
+          assert (waiter_kind_q[reserve_id_q].cls == CL_READ_S);
+        end
+      end
+      if (fresh_valid_q) begin
+        assert (live_q[fresh_lock_q] && owned_q[fresh_lock_q] && (waiters_q[fresh_lock_q] == '0));
+        assert (!dut.park_q[fresh_lock_q] && !dut.bi_q[fresh_lock_q]);
+        assert (!waiting_q[fresh_id_q]);
+        assert (dut.tail_q[fresh_lock_q] == RBUF_IDX_W'(fresh_id_q));
+        assert (owner_class_q[fresh_lock_q] == fresh_kind_q.cls);
       end
     end
   end
@@ -581,6 +815,13 @@ module lam_lock_formal
       waiters_next[request_lock] = '0;
     end
 
+    // A new owner that waits becomes its entry's first waiter.
+    if (fresh_park) begin
+      owned_next[fresh_lock_q] = 1'b0;
+      order_next[fresh_lock_q][0] = fresh_id_q;
+      waiters_next[fresh_lock_q] = COUNT_W'(1);
+    end
+
     if (append) begin
       for (int place = 0; place < IDS; place++) begin
         if (place == waiters_next[request_lock]) begin
@@ -605,7 +846,7 @@ module lam_lock_formal
       waiters_q <= waiters_next;
       order_q <= order_next;
       for (int lock = 0; lock < ENTRIES; lock++) begin
-        if (live_next[lock] && !owned_next[lock]) begin
+        if (live_next[lock] && !owned_next[lock] && !parked_next[lock]) begin
           ownerless_q[lock] <= (ownerless_q[lock] == '1) ? ownerless_q[lock]
               : ownerless_q[lock] + 1'b1;
         end else begin
@@ -625,12 +866,43 @@ module lam_lock_formal
       if (allocate) begin
         entry_line_q[request_lock] <= request_line;
       end
+      if (fresh_park) begin
+        waiting_q[fresh_id_q] <= 1'b1;
+        waiter_entry_q[fresh_id_q] <= fresh_lock_q;
+        waiter_kind_q[fresh_id_q] <= fresh_kind_q;
+        handoffs_left_q[fresh_id_q] <= COUNT_W'(1);
+      end
       if (append) begin
         waiting_q[request_id] <= 1'b1;
         waiter_entry_q[request_id] <= request_lock;
         waiter_kind_q[request_id] <= request_kind;
         handoffs_left_q[request_id] <= waiters_next[request_lock];
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lock = 0; lock < ENTRIES; lock++) begin
+      if (bi_done_valid && (bi_done_lock == lock)) begin
+        bi_ended_q[lock] <= 1'b1;
+      end
+    end
+    for (int port = 0; port < 2; port++) begin
+      if (grant[port]) begin
+        owner_class_q[served_lock[port]] <= route[port].kind.cls;
+        grant_marked_q[served_lock[port]] <= unresp;
+        bi_ended_q[served_lock[port]] <= 1'b0;
+      end
+    end
+    if (fresh_grant) begin
+      grant_marked_q[fresh_lock_q] <= unresp;
+    end
+    if (allocate) begin
+      owner_class_q[request_lock] <= request_kind.cls;
+      bi_ended_q[request_lock] <= 1'b0;
+    end
+    if (!rst_n) begin
+      bi_ended_q <= '0;
     end
   end
 
