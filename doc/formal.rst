@@ -235,6 +235,196 @@ What is not proved
 * The assumptions themselves. They are not proved of ``lam_intake`` and the
   issue stage, only checked in simulation.
 
+Holders and back-invalidation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tasks ``prove_holders`` and ``cover_holders`` run the same harness with
+``LAM_BI`` set, in the ``skewed`` shape (2 ways x 2 rows). The lock table then
+keeps each entry's holder mask, BI wait and recall wait, and parks a next
+owner that must wait. The other four tasks run with ``LAM_BI`` clear, where
+every park flag is zero, so they prove what they proved before.
+
+With ``LAM_BI`` the harness models intake 3: the owner of an allocation is
+there in the next cycle, and so is the reservation of a READ_S that found
+its entry without a way or a reservation and whose host is not marked. The
+reservation is then taken at once, waits for a recall or is refused. The
+following inputs are free in every cycle:
+
+* the mask of marked hosts (all eight package hosts), set and cleared at will,
+* the filter lookup at intake 2 (hit, way, holders, Recalling and recall
+  slot), which need not match the line,
+* recall ends of any slot, and the blocked flag at intake 3,
+* the tracker's ready,
+* holder adds and removes at D0 for any host, within the rules below.
+
+The shadow keeps, per entry, the class of the owner and the hosts that were
+marked when it was granted. A new owner that waits at intake 3 becomes its
+entry's first waiter. A parked entry is left out of the cycle bound of the
+release queue, as in ``release_bound_a``, and every other property of the
+table is proved in this mode as well. The rules cited below are those of
+the interface specification, section Back-invalidation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 20 20
+
+   * - Property
+     - Statement
+     - Rule of the specification
+     - Simulation assertions
+   * - Changing grant
+     - An owner of a class that changes the line (WRITE, fetching atomics,
+       CAS, posted reductions) is made owner at intake 3, at a D0 handoff or
+       from the release queue only while its entry has no holder that is not
+       marked, no BI wait and no recall wait, and no host is added to the
+       entry by a READ_S slot in that cycle.
+     - When BIs are sent (the operation goes ahead only
+       without holders, else it waits for its BIs) and Recalls (every request
+       to a line being recalled waits)
+     - ``change_grant_clear_a``
+   * - Changing owner
+     - While such an owner holds its entry, no BI wait or recall wait is set
+       and no host enters the holder mask. Only hosts that were marked at
+       its grant may be in the mask.
+     - When BIs are sent (after the wait the line has no holder, and a
+       READ_S later in the lock order records its host again)
+     - ``changing_owner_clear_a``, and ``change_without_holders_a`` in
+       ``lam_slice_chk`` at the slot itself
+   * - BI request
+     - A BI request is made only for an entry without owner, without BI or
+       recall wait, whose oldest waiter changes the line. It carries the
+       entry's line and names exactly the entry's holders that are not
+       marked, at least one.
+     - When BIs are sent (one BI to each holder, less the marked hosts) and
+       Unresponsive hosts (no new BI to a marked host)
+     - ``bi_request_holders_a``, ``bi_request_parked_a``
+   * - Holder added at issue
+     - A host added at D0 by a granted READ_S never sits in an entry whose
+       owner changes the line. In the cycle of the add no such owner of the
+       entry is granted, and the changing-owner property covers every later
+       cycle.
+     - Lines that meet (a READ_S granted first makes the change send a BI)
+     - ``change_grant_clear_a``, ``changing_owner_clear_a``
+
+For the induction step the harness also asserts:
+
+* A parked entry is live, has no owner and has a waiter, and is not in the
+  release queue.
+* A BI wait belongs to a parked entry. A recall wait belongs to a parked
+  entry or to one whose new owner is at intake 3.
+* A waiting reservation has a READ_S waiting on its entry, and the
+  reservation at intake 3 belongs to the new owner there or to a READ_S
+  waiting on that entry.
+* The entry of the owner at intake 3 is live and owned, has no waiter, is
+  neither parked nor waiting for BIs, and its tail is the owner's
+  request-buffer entry.
+
+The harness assumes what the slice guarantees, and the simulator checks
+each rule in every top-level test:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Assumption
+     - Checked in simulation by
+   * - The owner at intake 3 comes exactly in the cycle after its allocation,
+       as the harness's intake 3 is built.
+     - ``fresh_owner_m``, ``fresh_owner_lock_m``
+   * - The owner at intake 3 has issued no final slot, write response or
+       holder change, and its request-buffer entry is not presented at
+       intake 2.
+     - ``fresh_owner_silent_m``, ``fresh_owner_entry_m``
+   * - Only a READ_S owner adds a holder and only an EVICT owner removes one,
+       from its grant until its final slot.
+     - ``holder_from_owner_m``
+   * - A reservation is taken at once or waits, never both.
+     - ``reserve_result_one_a`` in ``lam_sfilt_chk``
+   * - The filter ends only a reservation that waits.
+     - ``reserve_done_expected_a``
+   * - The tracker reports done only for an entry with a BI wait, or one
+       whose request it takes in that cycle.
+     - ``bi_done_expected_a``
+
+The holder add is not tied to the grant check (a hit and a host not marked),
+and the lookup is not tied to the line, so the harness allows more than the
+slice does.
+
+``prove_holders`` closes by induction over one step (smtbmc with Bitwuzla),
+so the properties hold at every depth. ``cover_holders`` searches to 12
+cycles (smtbmc with Yices) and reaches the eleven covers of ``skewed`` and
+seven of its own within 8 cycles: a new owner at intake 3 that changes the
+line and waits for live holders, one that waits for a recall, one that goes
+ahead while only marked hosts are in the mask, a BI request taken by the
+tracker, a changing successor held back at D0 by the READ_S granted in that
+cycle, a changing owner handed over from the release queue after its BIs
+are done, and a changing owner handed over at D0 while an EVICT removes its
+host.
+
+We ran deliberate test faults against ``prove_holders``, each one line
+changed in a copy of ``lam_lock`` that is not part of the repository, and
+for the first five also a bounded check from reset to depth 12 (cycles 0 to
+11):
+
+.. list-table:: Deliberate test faults
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Fault
+     - Result
+   * - A READ_S granted by the final slot does not hold back a changing
+       successor
+     - Fails (changing grant at D0). From reset: fails in cycle 3
+   * - A next owner does not wait for live holders
+     - Fails in the induction step (BI wait of a parked entry). From reset:
+       changing grant fails in cycle 3
+   * - A new owner at intake 3 does not wait for live holders
+     - Fails (changing grant at intake 3). From reset: fails in cycle 2
+   * - The BI request names the marked hosts too
+     - Fails (BI request). From reset: fails in cycle 3
+   * - A next owner does not wait for a recall
+     - Fails in the induction step (recall wait of a parked entry). From
+       reset: the same assertion fails in cycle 4
+   * - A BI done report leaves the holder mask as it was
+     - Proved. The entry asks for BIs again and never wakes, which is a loss
+       of progress that no property here states
+
+With these assertions bound, these top-level tests passed on the default
+build (seed 1), and no log holds an assertion failure: ``smoke``,
+``random_mix``, ``reset_traffic``, ``waiters``, ``waiters_early``,
+``hot_line``, ``lock_table_full``, ``plru_locked_handoff``,
+``crossed_lock_holds``, ``bi_checker``, ``bi_random``, ``bi_random_early``,
+``bi_random_errors``, ``target_read_s_hit``, ``target_read_s_stream``,
+``bi_write_eight_holders``, ``bi_hot_line_readers``, ``bi_recalling_line``,
+``bi_late_ack``, ``bi_unresponsive_host``, ``bi_reserve_behind_write``,
+``bi_self``, ``bi_set_pinned``, ``bi_host_late_never``, ``bi_stray_ack``,
+``bi_extent_revoke``, ``bi_reset_recall``, ``bi_recall_write_wait``,
+``bi_response_order``, ``bi_evict_outstanding`` and ``bi_corner_cases``.
+With the checker bound to a table without holders, ``smoke``, ``random_mix``
+and ``bi_random`` passed on the ``no_bi`` build and ``smoke`` and
+``random_mix`` on the ``min`` build. A copy of the design with the first
+fault above failed ``bi_random`` on ``change_grant_clear_a``,
+``changing_owner_clear_a`` and ``change_without_holders_a``, which shows the
+assertions are evaluated. ``bi_hot_line_readers`` passed with that fault.
+
+What is not proved here:
+
+* Progress of a parked entry: that it asks for its BIs, that it wakes when
+  its wait ends, and that a reservation or recall ends. The last fault
+  above shows that a parked entry can be left waiting without failing the
+  proof.
+* A mark cleared while a changing owner holds the entry. A host marked at
+  the grant may stay in the mask, and if its mark is cleared before the
+  changing slot issues, ``change_without_holders_a`` would fail, although
+  the specification allows the case (the host has been reset and holds no
+  copy). The tests listed above did not fail on it, but none of them was
+  written to reach that window.
+* The filter side of the entry: the hit flag, way, pin, release write-back,
+  the ``covered`` flag, the READ_S wait for a reservation and the grant check
+  at D0.
+* The sizes. As for the rest of the table, four entries and two
+  request-buffer entries per host, in one shape.
+
 Multi-port FIFO
 ---------------
 
@@ -885,6 +1075,16 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
      - Cover, 10 of 10 within 12 cycles
      - 19 s
      - 5 s
+   * - ``lam_lock`` ``prove_holders``
+     - Lock table with holders, 2 ways x 2 rows
+     - Induction, k = 1
+     - 302 s
+     - 54 s
+   * - ``lam_lock`` ``cover_holders``
+     - Lock table with holders, 2 ways x 2 rows
+     - Cover, 18 of 18 within 12 cycles
+     - 14 s
+     - 6 s
    * - ``lam_lock_mfifo`` ``prove_two_ports``
      - FIFO, depth 8, 2 ports
      - Induction, k = 1
@@ -996,8 +1196,11 @@ three rows of ``lam_mreq_wr`` are from a later run of those tasks alone, one
 at a time with the commands of ``make formal``, after the write slots began to
 carry their posting hosts. The rows of ``lam_sfilt`` and ``lam_bi_trk`` are
 from runs of those tasks alone with sby and the same scripts, up to five at a
-time beside simulations, at a load between 30 and 60. Tools were Yosys 0.69,
-SBY 0.68, Bitwuzla 0.8.2 and Yices 2.7.0.
+time beside simulations, at a load between 30 and 60. The two ``holders``
+rows of ``lam_lock`` are from one run of ``make formal`` with those two tasks
+first and the four other ``lam_lock`` tasks after them, one at a time beside
+simulations, at a load near 30. Tools were Yosys 0.69, SBY 0.68, Bitwuzla
+0.8.2 and Yices 2.7.0.
 
 When these assertions were first bound, ``make test`` on the default build
 (seed 1) passed 63 of 64 runs. The one failure, ``lock_set_full`` (now
