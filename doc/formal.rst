@@ -402,7 +402,8 @@ build (seed 1), and no log holds an assertion failure: ``smoke``,
 ``bi_response_order``, ``bi_evict_outstanding`` and ``bi_corner_cases``.
 With the checker bound to a table without holders, ``smoke``, ``random_mix``
 and ``bi_random`` passed on the ``no_bi`` build and ``smoke`` and
-``random_mix`` on the ``min`` build. A copy of the design with the first
+``random_mix`` on the ``min`` build. In the Verilator coverage build of the
+default build, ``smoke`` and ``bi_random`` passed with them. A copy of the design with the first
 fault above failed ``bi_random`` on ``change_grant_clear_a``,
 ``changing_owner_clear_a`` and ``change_without_holders_a``, which shows the
 assertions are evaluated. ``bi_hot_line_readers`` passed with that fault.
