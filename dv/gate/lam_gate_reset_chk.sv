@@ -6,6 +6,8 @@ module lam_gate_reset_chk
     input logic                  rst_n,
     input logic [ NUM_HOSTS-1:0] host_req_ready,
     input logic [ NUM_HOSTS-1:0] host_rsp_valid,
+    input logic [ NUM_HOSTS-1:0] bi_valid,
+    input logic [ NUM_HOSTS-1:0] bi_ack_ready,
     input logic [NUM_SLICES-1:0] axi_awvalid,
     input logic [NUM_SLICES-1:0] axi_wvalid,
     input logic [NUM_SLICES-1:0] axi_bready,
@@ -16,13 +18,13 @@ module lam_gate_reset_chk
     input logic                  irq
 );
 
-  localparam int unsigned CONTROL_BITS = 2 * NUM_HOSTS + 5 * NUM_SLICES + 1 + NUM_SLICES + 1;
+  localparam int unsigned CONTROL_BITS = 4 * NUM_HOSTS + 5 * NUM_SLICES + 1 + NUM_SLICES + 1;
 
   logic [CONTROL_BITS-1:0] control;
 
   assign control = {
-    host_req_ready, host_rsp_valid, axi_awvalid, axi_wvalid, axi_bready, axi_arvalid, axi_rready, apb_pready,
-    trace_valid, irq
+    host_req_ready, host_rsp_valid, bi_valid, bi_ack_ready, axi_awvalid, axi_wvalid, axi_bready, axi_arvalid,
+    axi_rready, apb_pready, trace_valid, irq
   };
 
   int unsigned unknown_at_start;
@@ -67,6 +69,8 @@ bind tb lam_gate_reset_chk reset_chk (
     .rst_n         (ctl.rst_n),
     .host_req_ready(host_req_ready),
     .host_rsp_valid(host_rsp_valid),
+    .bi_valid      (bi_valid),
+    .bi_ack_ready  (bi_ack_ready),
     .axi_awvalid   (axi_awvalid),
     .axi_wvalid    (axi_wvalid),
     .axi_bready    (axi_bready),
