@@ -1039,6 +1039,10 @@ slot's end. With every way pinned or Recalling, or no recall slot free, the
 READ_S reserves nothing. The reservation, the pin of an allocation and a
 lookup in one cycle see each other's changes, because every change to the
 flops is made in one stage and the RAM writes go through the bypassed queue.
+The pseudo-LRU is the exception. Its touch is written a cycle late, to keep
+the decode of the sets off the reservation path, and a lookup of the same
+set in that cycle takes the touch from a bypass, so the victims are those of
+an immediate write.
 
 Each way has a write queue of four, and a write that can wait (a reservation
 taken at once or a recall end) is queued only while its way's queue holds at

@@ -139,6 +139,9 @@ module lam_sfilt
   logic [SETS-1:0][WAYS-1:0] pinned_q;
   logic [SETS-1:0][WAYS-1:0] recalling_q;
   logic [SETS-1:0][PLRU_W-1:0] plru_q;
+  logic touch_valid_q;  // pseudo-LRU touch not yet written
+  logic [SET_W-1:0] touch_set_q;
+  logic [SFILT_WAY_W-1:0] touch_way_q;
 
   // RECALL SLOTS
   logic [RECALL_SLOTS-1:0] slot_busy_q;
@@ -298,8 +301,12 @@ module lam_sfilt
       row_valid[way] = valid_q[row_set_q][way];
       row_pinned[way] = pinned_q[row_set_q][way];
       row_recalling[way] = recalling_q[row_set_q][way];
-      if (release_keep && (release_set == row_set_q)
-          && (lock_sfilt_release_way == SFILT_WAY_W'(way))) begin
+      // This is release_keep on the row's own bits. release_keep selects
+      // its bits by the release line, and that select was the longest path
+      // into the reservation.
+      if (lock_sfilt_release_valid && (release_set == row_set_q)
+          && (lock_sfilt_release_way == SFILT_WAY_W'(way))
+          && row_valid[way] && row_pinned[way] && !row_recalling[way]) begin
         row_word[way]   = release_word;
         row_valid[way]  = !release_empty;
         row_pinned[way] = 1'b0;
@@ -363,6 +370,14 @@ module lam_sfilt
   logic reserve_take;
   logic reserve_recall;
   logic pin;
+  logic [PLRU_W-1:0] row_plru;
+
+  // The touch of a pin or a reservation is written to plru_q a cycle late,
+  // which keeps the set decode off the reservation path. A lookup of the
+  // same set in that cycle takes the touch from the bypass, so every
+  // victim is the one that an immediate write would give.
+  assign row_plru = (touch_valid_q && (touch_set_q == row_set_q))
+      ? plru_touch(plru_q[row_set_q], touch_way_q) : plru_q[row_set_q];
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
@@ -376,7 +391,7 @@ module lam_sfilt
   assign victim_way = (invalid_way != '0) ? first_way(
       invalid_way
   ) : plru_pick(
-      plru_q[row_set_q], pool
+      row_plru, pool
   );
   assign victim_holders = valid_q[row_set_q][victim_way]
       ? (row_word[victim_way].holders & ~csr_sfilt_unresp) : '0;
@@ -545,6 +560,7 @@ module lam_sfilt
       pinned_q <= '0;
       recalling_q <= '0;
       plru_q <= '0;
+      touch_valid_q <= 1'b0;
       slot_busy_q <= '0;
       slot_send_q <= '0;
       slot_done_q <= '0;
@@ -591,10 +607,10 @@ module lam_sfilt
       // pin and reservation
       if (pin) begin
         pinned_q[row_set_q][intake_sfilt_pin_way] <= 1'b1;
-        plru_q[row_set_q] <= plru_touch(plru_q[row_set_q], intake_sfilt_pin_way);
       end
-      if (reserve_take || reserve_recall) begin
-        plru_q[row_set_q] <= plru_touch(plru_q[row_set_q], victim_way);
+      touch_valid_q <= pin || reserve_take || reserve_recall;
+      if (touch_valid_q) begin
+        plru_q[touch_set_q] <= plru_touch(plru_q[touch_set_q], touch_way_q);
       end
       if (reserve_take) begin
         valid_q[row_set_q][victim_way]  <= 1'b1;
@@ -658,6 +674,8 @@ module lam_sfilt
     if (read_enable) begin
       row_set_q <= read_set;
     end
+    touch_set_q <= row_set_q;
+    touch_way_q <= pin ? intake_sfilt_pin_way : victim_way;
     if (intake_sfilt_lookup_valid) begin
       row_tag_q <= lookup_tag;
     end
