@@ -1200,13 +1200,13 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
    * - ``lam_sfilt`` ``prove``
      - Snoop filter, 2 sets x 8 ways, 8 recall slots
      - Induction, k = 1
-     - 2037 s
-     - 754 s
+     - 721 s
+     - 699 s
    * - ``lam_sfilt`` ``cover``
      - Snoop filter, 2 sets x 8 ways, 8 recall slots
      - Cover, 11 of 11 within 14 cycles
-     - 425 s
-     - 186 s
+     - 184 s
+     - 171 s
    * - ``lam_bi_trk`` ``bound``
      - BI tracker, 136 sources, 8 hosts
      - Bounded, depth 12
@@ -1234,9 +1234,11 @@ at a time with the commands of ``make formal``, after the write slots began to
 carry their posting hosts. The rows of ``lam_bi_trk`` are from runs of those
 tasks alone with sby and the same scripts, up to five at a time beside
 simulations, at a load between 30 and 60. The two rows of ``lam_sfilt`` are
-from a later run of its two tasks side by side with sby and the same
-scripts, beside one other proof and simulations, at a load near 37, after
-the three named properties were added to its harness. The two ``holders``
+from a run of its two tasks side by side with sby and the same scripts,
+beside simulations at a load near 20, after the filter's pseudo-LRU touch
+was delayed by a cycle and the release check moved onto the row's own bits
+(an earlier run before that change, at a load near 37, took 754 and 186 s of
+processor time). The two ``holders``
 rows of ``lam_lock`` are from one run of ``make formal`` with those two tasks
 first and the four other ``lam_lock`` tasks after them, one at a time beside
 simulations, at a load near 30. Tools were Yosys 0.69, SBY 0.68, Bitwuzla
