@@ -2,70 +2,77 @@
 module lam_bi_trk_chk
   import lam_pkg::*;
 #(
-    parameter  int unsigned SLICE_ID      = 0,
-    parameter  int unsigned QUEUE_DEPTH   = 2,
-    localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1),
-    localparam int unsigned SOURCE_W      = $clog2(BI_SOURCES),
-    localparam int unsigned BACKLOG_W     = 8
+    parameter  int unsigned SLICE_ID       = 0,
+    parameter  int unsigned QUEUE_DEPTH    = 2,
+    parameter  int unsigned LOCK_SOURCES   = LOCK_ENTRIES,
+    parameter  int unsigned RECALL_SOURCES = RECALL_SLOTS,
+    parameter  int unsigned HOSTS          = NUM_HOSTS,
+    parameter  int unsigned TIMEOUT_W      = BI_TIMEOUT_W,
+    localparam int unsigned QUEUE_COUNT_W  = $clog2(QUEUE_DEPTH + 1),
+    localparam int unsigned SOURCES        = LOCK_SOURCES + RECALL_SOURCES,
+    localparam int unsigned LOCK_W         = $clog2(LOCK_SOURCES),
+    localparam int unsigned SOURCE_W       = LOCK_W + 1,
+    localparam int unsigned HOST_INDEX_W   = $clog2(HOSTS),
+    localparam int unsigned BACKLOG_W      = 8
 ) (
-    input logic                                               clk,
-    input logic                                               rst_n,
-    input logic                                               lock_bi_req_valid,
-    input logic         [  LOCK_IDX_W-1:0]                    lock_bi_req_lock,
-    input logic         [ LINE_ADDR_W-1:0]                    lock_bi_req_line,
-    input logic         [   NUM_HOSTS-1:0]                    lock_bi_req_hosts,
-    input logic                                               bi_lock_done_valid,
-    input logic         [  LOCK_IDX_W-1:0]                    bi_lock_done_lock,
-    input logic                                               sfilt_bi_recall_valid,
-    input logic         [RECALL_IDX_W-1:0]                    sfilt_bi_recall_slot,
-    input logic         [ LINE_ADDR_W-1:0]                    sfilt_bi_recall_line,
-    input logic         [   NUM_HOSTS-1:0]                    sfilt_bi_recall_hosts,
-    input logic                                               bi_sfilt_recall_done_valid,
-    input logic         [RECALL_IDX_W-1:0]                    bi_sfilt_recall_done_slot,
-    input logic         [   NUM_HOSTS-1:0]                    slice_hport_bi_valid,
-    input lam_bi_t      [   NUM_HOSTS-1:0]                    slice_hport_bi,
-    input logic         [   NUM_HOSTS-1:0]                    hport_slice_bi_ready,
-    input logic         [   NUM_HOSTS-1:0]                    hport_slice_bi_ack_valid,
-    input lam_bi_id_t   [   NUM_HOSTS-1:0]                    hport_slice_bi_ack,
-    input logic         [BI_TIMEOUT_W-1:0]                    csr_bi_timeout,
-    input logic         [   NUM_HOSTS-1:0]                    csr_unresp,
-    input logic         [   NUM_HOSTS-1:0]                    bi_csr_timeout,
-    input logic                                               bi_csr_err_valid,
-    input lam_err_rec_t                                       bi_csr_err,
-    input logic                                               bi_evt_sent,
-    input logic                                               bi_evt_timeout,
-    input logic                                               bi_evt_stray,
-    input logic         [  BI_SOURCES-1:0]                    busy_q,
-    input logic         [  BI_SOURCES-1:0][    NUM_HOSTS-1:0] send_q,
-    input logic         [  BI_SOURCES-1:0][    NUM_HOSTS-1:0] pend_q,
-    input logic         [   NUM_HOSTS-1:0]                    ack_match,
-    input logic         [   NUM_HOSTS-1:0]                    ack_stray,
-    input logic         [   NUM_HOSTS-1:0]                    timeout_hosts,
-    input logic         [    SOURCE_W-1:0]                    timeout_source_q,
-    input logic         [   NUM_HOSTS-1:0]                    clear_hosts,
-    input logic                                               load_valid_q,
-    input logic         [      HOST_W-1:0]                    load_host_q,
-    input logic         [   NUM_HOSTS-1:0]                    queue_push,
-    input logic         [   NUM_HOSTS-1:0]                    queue_pop,
-    input logic         [   NUM_HOSTS-1:0][QUEUE_COUNT_W-1:0] queue_count,
-    input logic         [   BACKLOG_W-1:0]                    sent_backlog_q,
-    input logic         [   BACKLOG_W-1:0]                    timeout_backlog_q,
-    input logic         [   BACKLOG_W-1:0]                    stray_backlog_q,
-    input logic         [LOCK_ENTRIES-1:0]                    lock_done_q,
-    input logic         [RECALL_SLOTS-1:0]                    recall_done_q
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 lock_bi_req_valid,
+    input logic         [    LOCK_IDX_W-1:0]                    lock_bi_req_lock,
+    input logic         [   LINE_ADDR_W-1:0]                    lock_bi_req_line,
+    input logic         [         HOSTS-1:0]                    lock_bi_req_hosts,
+    input logic                                                 bi_lock_done_valid,
+    input logic         [    LOCK_IDX_W-1:0]                    bi_lock_done_lock,
+    input logic                                                 sfilt_bi_recall_valid,
+    input logic         [  RECALL_IDX_W-1:0]                    sfilt_bi_recall_slot,
+    input logic         [   LINE_ADDR_W-1:0]                    sfilt_bi_recall_line,
+    input logic         [         HOSTS-1:0]                    sfilt_bi_recall_hosts,
+    input logic                                                 bi_sfilt_recall_done_valid,
+    input logic         [  RECALL_IDX_W-1:0]                    bi_sfilt_recall_done_slot,
+    input logic         [         HOSTS-1:0]                    slice_hport_bi_valid,
+    input lam_bi_t      [         HOSTS-1:0]                    slice_hport_bi,
+    input logic         [         HOSTS-1:0]                    hport_slice_bi_ready,
+    input logic         [         HOSTS-1:0]                    hport_slice_bi_ack_valid,
+    input lam_bi_id_t   [         HOSTS-1:0]                    hport_slice_bi_ack,
+    input logic         [     TIMEOUT_W-1:0]                    csr_bi_timeout,
+    input logic         [         HOSTS-1:0]                    csr_unresp,
+    input logic         [         HOSTS-1:0]                    bi_csr_timeout,
+    input logic                                                 bi_csr_err_valid,
+    input lam_err_rec_t                                         bi_csr_err,
+    input logic                                                 bi_evt_sent,
+    input logic                                                 bi_evt_timeout,
+    input logic                                                 bi_evt_stray,
+    input logic         [       SOURCES-1:0]                    busy_q,
+    input logic         [       SOURCES-1:0][        HOSTS-1:0] send_q,
+    input logic         [       SOURCES-1:0][        HOSTS-1:0] pend_q,
+    input logic         [         HOSTS-1:0]                    ack_match,
+    input logic         [         HOSTS-1:0]                    ack_stray,
+    input logic         [         HOSTS-1:0]                    timeout_hosts,
+    input logic         [      SOURCE_W-1:0]                    timeout_source_q,
+    input logic         [         HOSTS-1:0]                    clear_hosts,
+    input logic                                                 load_valid_q,
+    input logic         [  HOST_INDEX_W-1:0]                    load_host_q,
+    input logic         [         HOSTS-1:0]                    queue_push,
+    input logic         [         HOSTS-1:0]                    queue_pop,
+    input logic         [         HOSTS-1:0][QUEUE_COUNT_W-1:0] queue_count,
+    input logic         [     BACKLOG_W-1:0]                    sent_backlog_q,
+    input logic         [     BACKLOG_W-1:0]                    timeout_backlog_q,
+    input logic         [     BACKLOG_W-1:0]                    stray_backlog_q,
+    input logic         [  LOCK_SOURCES-1:0]                    lock_done_q,
+    input logic         [RECALL_SOURCES-1:0]                    recall_done_q
 );
 
   localparam logic SLICE_BIT_VALUE = SLICE_ID[0];
   localparam logic [BACKLOG_W-1:0] BACKLOG_MAX = '1;
   localparam longint TIMEOUT_STAGES = 2;
-  localparam longint TIMEOUT_QUEUE = longint'(BI_SOURCES);
+  localparam longint TIMEOUT_QUEUE = longint'(SOURCES);
 
-  typedef logic [NUM_HOSTS-1:0] host_mask_t;
+  typedef logic [HOSTS-1:0] host_mask_t;
 
-  function automatic logic [HOST_W-1:0] lowest_host(host_mask_t hosts);
-    for (int host = 0; host < NUM_HOSTS; host++) begin
+  function automatic logic [HOST_INDEX_W-1:0] lowest_host(host_mask_t hosts);
+    for (int host = 0; host < HOSTS; host++) begin
       if (hosts[host]) begin
-        return HOST_W'(host);
+        return HOST_INDEX_W'(host);
       end
     end
     return '0;
@@ -83,9 +90,9 @@ module lam_bi_trk_chk
   default disable iff (!rst_n);
 
   // SOURCES OF THE CYCLE
-  logic       [BI_SOURCES-1:0] request;
-  host_mask_t [BI_SOURCES-1:0] request_hosts;
-  logic       [BI_SOURCES-1:0] done;
+  logic       [SOURCES-1:0] request;
+  host_mask_t [SOURCES-1:0] request_hosts;
+  logic       [SOURCES-1:0] done;
 
   always_comb begin
     request = '0;
@@ -96,39 +103,39 @@ module lam_bi_trk_chk
       request_hosts[lock_source] = lock_bi_req_hosts;
     end
     if (sfilt_bi_recall_valid) begin
-      request[LOCK_ENTRIES+int'(sfilt_bi_recall_slot)] = 1'b1;
-      request_hosts[LOCK_ENTRIES+int'(sfilt_bi_recall_slot)] = sfilt_bi_recall_hosts;
+      request[LOCK_SOURCES+int'(sfilt_bi_recall_slot)] = 1'b1;
+      request_hosts[LOCK_SOURCES+int'(sfilt_bi_recall_slot)] = sfilt_bi_recall_hosts;
     end
     if (bi_lock_done_valid) begin
       done[done_source] = 1'b1;
     end
     if (bi_sfilt_recall_done_valid) begin
-      done[LOCK_ENTRIES+int'(bi_sfilt_recall_done_slot)] = 1'b1;
+      done[LOCK_SOURCES+int'(bi_sfilt_recall_done_slot)] = 1'b1;
     end
   end
 
   // SHADOW OF EVERY USE
   // A use runs from a request to its done report. open_q holds the pairs
   // that have not ended, sent_q those whose BI a port has taken.
-  logic        [ BI_SOURCES-1:0]               outstanding_q;
-  logic        [ BI_SOURCES-1:0]               gen_q;
-  logic        [LINE_ADDR_W-1:0]               line_q          [BI_SOURCES];
-  longint                                      asked_cycle_q   [BI_SOURCES];
-  int unsigned                                 timeout_cycles_q[BI_SOURCES];
-  host_mask_t  [ BI_SOURCES-1:0]               open_q;
-  host_mask_t  [ BI_SOURCES-1:0]               sent_q;
+  logic        [    SOURCES-1:0]               outstanding_q;
+  logic        [    SOURCES-1:0]               gen_q;
+  logic        [LINE_ADDR_W-1:0]               line_q          [SOURCES];
+  longint                                      asked_cycle_q   [SOURCES];
+  int unsigned                                 timeout_cycles_q[SOURCES];
+  host_mask_t  [    SOURCES-1:0]               open_q;
+  host_mask_t  [    SOURCES-1:0]               sent_q;
   host_mask_t                                  own_mark_q;
   longint                                      cycle_q;
   logic        [LINE_ADDR_W-1:0]               timeout_line_q;
 
   host_mask_t                                  marked;
-  host_mask_t  [ BI_SOURCES-1:0]               ack_end;
-  host_mask_t  [ BI_SOURCES-1:0]               timeout_end;
-  host_mask_t  [ BI_SOURCES-1:0]               mark_end;
-  host_mask_t  [ BI_SOURCES-1:0]               open_next;
+  host_mask_t  [    SOURCES-1:0]               ack_end;
+  host_mask_t  [    SOURCES-1:0]               timeout_end;
+  host_mask_t  [    SOURCES-1:0]               mark_end;
+  host_mask_t  [    SOURCES-1:0]               open_next;
   host_mask_t                                  ack_expected;
-  logic        [  NUM_HOSTS-1:0][SOURCE_W-1:0] ack_source;
-  logic        [  NUM_HOSTS-1:0][SOURCE_W-1:0] bi_source;
+  logic        [      HOSTS-1:0][SOURCE_W-1:0] ack_source;
+  logic        [      HOSTS-1:0][SOURCE_W-1:0] bi_source;
   host_mask_t                                  ack_known;
 
   assign marked = csr_unresp | own_mark_q;
@@ -138,12 +145,14 @@ module lam_bi_trk_chk
   always_comb begin
     ack_end = '0;
     ack_expected = '0;
-    for (int host = 0; host < NUM_HOSTS; host++) begin
-      ack_source[host] = {hport_slice_bi_ack[host].recall, hport_slice_bi_ack[host].index};
-      bi_source[host] = {slice_hport_bi[host].id.recall, slice_hport_bi[host].id.index};
+    for (int host = 0; host < HOSTS; host++) begin
+      ack_source[host] = {
+        hport_slice_bi_ack[host].recall, hport_slice_bi_ack[host].index[LOCK_W-1:0]
+      };
+      bi_source[host] = {slice_hport_bi[host].id.recall, slice_hport_bi[host].id.index[LOCK_W-1:0]};
       ack_known[host] = (hport_slice_bi_ack[host].slice == SLICE_BIT_VALUE)
-          && (!hport_slice_bi_ack[host].recall
-              || (int'(hport_slice_bi_ack[host].index) < RECALL_SLOTS));
+          && (int'(hport_slice_bi_ack[host].index)
+              < (hport_slice_bi_ack[host].recall ? RECALL_SOURCES : LOCK_SOURCES));
       if (hport_slice_bi_ack_valid[host] && ack_known[host] && !marked[host]
           && open_q[ack_source[host]][host] && sent_q[ack_source[host]][host]
           && (hport_slice_bi_ack[host].gen == gen_q[ack_source[host]])) begin
@@ -159,7 +168,7 @@ module lam_bi_trk_chk
     if (timeout_hosts != '0) begin
       timeout_end[timeout_source_q] = timeout_hosts & open_q[timeout_source_q];
     end
-    for (int source = 0; source < BI_SOURCES; source++) begin
+    for (int source = 0; source < SOURCES; source++) begin
       mark_end[source] = open_q[source] & clear_hosts & ~ack_end[source] & ~timeout_end[source];
       if (request[source]) begin
         open_next[source] = request_hosts[source] & ~clear_hosts;
@@ -184,12 +193,12 @@ module lam_bi_trk_chk
       gen_q <= gen_q ^ request;
       open_q <= open_next;
       own_mark_q <= (own_mark_q | timeout_hosts) & ~csr_unresp;
-      for (int host = 0; host < NUM_HOSTS; host++) begin
+      for (int host = 0; host < HOSTS; host++) begin
         if (queue_pop[host]) begin
           sent_q[bi_source[host]][host] <= 1'b1;
         end
       end
-      for (int source = 0; source < BI_SOURCES; source++) begin
+      for (int source = 0; source < SOURCES; source++) begin
         if (request[source]) begin
           sent_q[source] <= '0;
         end
@@ -199,9 +208,9 @@ module lam_bi_trk_chk
 
   always_ff @(posedge clk) begin
     timeout_line_q <= line_q[timeout_source_q];
-    for (int source = 0; source < BI_SOURCES; source++) begin
+    for (int source = 0; source < SOURCES; source++) begin
       if (request[source]) begin
-        line_q[source] <= (source < LOCK_ENTRIES) ? lock_bi_req_line : sfilt_bi_recall_line;
+        line_q[source] <= (source < LOCK_SOURCES) ? lock_bi_req_line : sfilt_bi_recall_line;
         asked_cycle_q[source] <= cycle_q;
         timeout_cycles_q[source] <= (csr_bi_timeout == '0) ? 1 : int'(csr_bi_timeout);
       end
@@ -215,7 +224,7 @@ module lam_bi_trk_chk
 
   recall_when_idle_m :
   assume property (sfilt_bi_recall_valid
-      |-> !outstanding_q[LOCK_ENTRIES+int'(sfilt_bi_recall_slot)]);
+      |-> !outstanding_q[LOCK_SOURCES+int'(sfilt_bi_recall_slot)]);
 
   busy_within_use_a :
   assert property ((busy_q & ~outstanding_q) == '0);
@@ -233,7 +242,7 @@ module lam_bi_trk_chk
   assert property (ack_match == ack_expected);
 
   // A BI_ACK with the old generation ends nothing.
-  for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_old_gen
+  for (genvar host = 0; host < HOSTS; host++) begin : gen_old_gen
     old_gen_ack_dropped_a :
     assert property (hport_slice_bi_ack_valid[host] && ack_known[host]
         && (hport_slice_bi_ack[host].gen != gen_q[ack_source[host]]) |-> !ack_match[host]);
@@ -265,7 +274,7 @@ module lam_bi_trk_chk
       |-> cycle_q >= asked_cycle_q[timeout_source_q]
           + longint'(timeout_cycles_q[timeout_source_q]) + TIMEOUT_STAGES);
 
-  for (genvar source = 0; source < BI_SOURCES; source++) begin : gen_source
+  for (genvar source = 0; source < SOURCES; source++) begin : gen_source
     pair_ends_in_time_a :
     assert property (open_q[source] != '0
         |-> cycle_q <= asked_cycle_q[source] + longint'(timeout_cycles_q[source])
@@ -273,7 +282,7 @@ module lam_bi_trk_chk
   end
 
   // BIS TO THE PORTS
-  for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_host
+  for (genvar host = 0; host < HOSTS; host++) begin : gen_host
     bi_of_open_pair_a :
     assert property (queue_pop[host]
         |-> open_q[bi_source[host]][host] && !sent_q[bi_source[host]][host]);
@@ -281,8 +290,8 @@ module lam_bi_trk_chk
     bi_fields_a :
     assert property (queue_pop[host]
         |-> slice_hport_bi[host].id.slice == SLICE_BIT_VALUE
-            && (!slice_hport_bi[host].id.recall
-                || int'(slice_hport_bi[host].id.index) < RECALL_SLOTS)
+            && int'(slice_hport_bi[host].id.index)
+               < (slice_hport_bi[host].id.recall ? RECALL_SOURCES : LOCK_SOURCES)
             && slice_hport_bi[host].id.gen == gen_q[bi_source[host]]
             && slice_hport_bi[host].line == line_q[bi_source[host]]);
 
@@ -304,7 +313,7 @@ module lam_bi_trk_chk
 
     queue_credit_a :
     assert property (int'(queue_count[host])
-        + int'(load_valid_q && load_host_q == HOST_W'(host)) <= QUEUE_DEPTH);
+        + int'(load_valid_q && load_host_q == HOST_INDEX_W'(host)) <= QUEUE_DEPTH);
 
     queue_count_step_a :
     assert property (1'b1 |=> int'(queue_count[host]) == ($past(
@@ -332,21 +341,21 @@ module lam_bi_trk_chk
 
   recall_done_once_a :
   assert property (bi_sfilt_recall_done_valid
-      |-> outstanding_q[LOCK_ENTRIES+int'(bi_sfilt_recall_done_slot)]
-          && !busy_q[LOCK_ENTRIES+int'(bi_sfilt_recall_done_slot)]
-          && open_q[LOCK_ENTRIES+int'(bi_sfilt_recall_done_slot)] == '0);
+      |-> outstanding_q[LOCK_SOURCES+int'(bi_sfilt_recall_done_slot)]
+          && !busy_q[LOCK_SOURCES+int'(bi_sfilt_recall_done_slot)]
+          && open_q[LOCK_SOURCES+int'(bi_sfilt_recall_done_slot)] == '0);
 
   // A use whose pairs have all ended waits for its report, so none is lost.
   // The report picks are round-robin, so each comes in time.
-  for (genvar source = 0; source < BI_SOURCES; source++) begin : gen_done
-    if (source < LOCK_ENTRIES) begin : gen_lock
+  for (genvar source = 0; source < SOURCES; source++) begin : gen_done
+    if (source < LOCK_SOURCES) begin : gen_lock
       done_waits_a :
       assert property (outstanding_q[source] && !busy_q[source] |->
           lock_done_q[source] || done[source]);
     end else begin : gen_recall
       done_waits_a :
       assert property (outstanding_q[source] && !busy_q[source] |->
-          recall_done_q[source-LOCK_ENTRIES] || done[source]);
+          recall_done_q[source-LOCK_SOURCES] || done[source]);
     end
   end
 
@@ -380,7 +389,7 @@ module lam_bi_trk_chk
   // is bounded by the queues, so it never saturates. Once the others have
   // saturated, their counts are no longer exact and are not checked.
   sent_backlog_bound_a :
-  assert property (int'(sent_backlog_q) <= NUM_HOSTS * QUEUE_DEPTH + 1);
+  assert property (int'(sent_backlog_q) <= HOSTS * QUEUE_DEPTH + 1);
 
   longint sent_seen_q;
   longint sent_pulsed_q;
@@ -446,8 +455,12 @@ module lam_bi_trk_chk
 endmodule
 
 bind lam_bi_trk lam_bi_trk_chk #(
-    .SLICE_ID   (SLICE_ID),
-    .QUEUE_DEPTH(QUEUE_DEPTH)
+    .SLICE_ID      (SLICE_ID),
+    .QUEUE_DEPTH   (QUEUE_DEPTH),
+    .LOCK_SOURCES  (LOCK_SOURCES),
+    .RECALL_SOURCES(RECALL_SOURCES),
+    .HOSTS         (HOSTS),
+    .TIMEOUT_W     (TIMEOUT_W)
 ) bi_trk_chk (
     .clk                       (clk),
     .rst_n                     (rst_n),

@@ -2,9 +2,13 @@
 module lam_bi_trk
   import lam_pkg::*;
 #(
-    parameter  int unsigned SLICE_ID      = 0,
-    parameter  int unsigned QUEUE_DEPTH   = 2,
-    localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
+    parameter  int unsigned SLICE_ID       = 0,
+    parameter  int unsigned QUEUE_DEPTH    = 2,
+    parameter  int unsigned LOCK_SOURCES   = LOCK_ENTRIES,
+    parameter  int unsigned RECALL_SOURCES = RECALL_SLOTS,
+    parameter  int unsigned HOSTS          = NUM_HOSTS,
+    parameter  int unsigned TIMEOUT_W      = BI_TIMEOUT_W,
+    localparam int unsigned QUEUE_COUNT_W  = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,7 +17,7 @@ module lam_bi_trk
     input  logic                   lock_bi_req_valid,
     input  logic [ LOCK_IDX_W-1:0] lock_bi_req_lock,
     input  logic [LINE_ADDR_W-1:0] lock_bi_req_line,
-    input  logic [  NUM_HOSTS-1:0] lock_bi_req_hosts,
+    input  logic [      HOSTS-1:0] lock_bi_req_hosts,
     output logic                   bi_lock_req_ready,
     output logic                   bi_lock_done_valid,
     output logic [ LOCK_IDX_W-1:0] bi_lock_done_lock,
@@ -22,61 +26,67 @@ module lam_bi_trk
     input  logic                    sfilt_bi_recall_valid,
     input  logic [RECALL_IDX_W-1:0] sfilt_bi_recall_slot,
     input  logic [ LINE_ADDR_W-1:0] sfilt_bi_recall_line,
-    input  logic [   NUM_HOSTS-1:0] sfilt_bi_recall_hosts,
+    input  logic [       HOSTS-1:0] sfilt_bi_recall_hosts,
     output logic                    bi_sfilt_recall_ready,
     output logic                    bi_sfilt_recall_done_valid,
     output logic [RECALL_IDX_W-1:0] bi_sfilt_recall_done_slot,
 
     // host ports
-    output logic       [NUM_HOSTS-1:0] slice_hport_bi_valid,
-    output lam_bi_t    [NUM_HOSTS-1:0] slice_hport_bi,
-    input  logic       [NUM_HOSTS-1:0] hport_slice_bi_ready,
-    input  logic       [NUM_HOSTS-1:0] hport_slice_bi_ack_valid,
-    input  lam_bi_id_t [NUM_HOSTS-1:0] hport_slice_bi_ack,
+    output logic       [HOSTS-1:0] slice_hport_bi_valid,
+    output lam_bi_t    [HOSTS-1:0] slice_hport_bi,
+    input  logic       [HOSTS-1:0] hport_slice_bi_ready,
+    input  logic       [HOSTS-1:0] hport_slice_bi_ack_valid,
+    input  lam_bi_id_t [HOSTS-1:0] hport_slice_bi_ack,
 
     // registers
-    input  logic         [BI_TIMEOUT_W-1:0] csr_bi_timeout,
-    input  logic         [   NUM_HOSTS-1:0] csr_unresp,
-    output logic         [   NUM_HOSTS-1:0] bi_csr_timeout,
-    output logic                            bi_csr_err_valid,
-    output lam_err_rec_t                    bi_csr_err,
-    output logic                            bi_evt_sent,
-    output logic                            bi_evt_timeout,
-    output logic                            bi_evt_stray
+    input  logic         [TIMEOUT_W-1:0] csr_bi_timeout,
+    input  logic         [    HOSTS-1:0] csr_unresp,
+    output logic         [    HOSTS-1:0] bi_csr_timeout,
+    output logic                         bi_csr_err_valid,
+    output lam_err_rec_t                 bi_csr_err,
+    output logic                         bi_evt_sent,
+    output logic                         bi_evt_timeout,
+    output logic                         bi_evt_stray
 );
 
-  localparam int unsigned SOURCE_W = $clog2(BI_SOURCES);
+  localparam int unsigned SOURCES = LOCK_SOURCES + RECALL_SOURCES;
+  localparam int unsigned LOCK_W = $clog2(LOCK_SOURCES);
+  localparam int unsigned RECALL_W = (RECALL_SOURCES > 1) ? $clog2(RECALL_SOURCES) : 1;
+  localparam int unsigned SOURCE_W = LOCK_W + 1;
+  localparam int unsigned HOST_INDEX_W = $clog2(HOSTS);
   localparam logic SLICE_BIT_VALUE = SLICE_ID[0];
   localparam int unsigned BACKLOG_W = 8;
   localparam logic [BACKLOG_W-1:0] BACKLOG_MAX = '1;
 
   // PARAMETER CHECK
-  // A source number is {recall, index}, so the lock entries must fill the
-  // index field exactly.
-  if (LOCK_ENTRIES != 2 ** LOCK_IDX_W || BI_SOURCES != LOCK_ENTRIES + RECALL_SLOTS
-      || SOURCE_W != LOCK_IDX_W + 1 || QUEUE_DEPTH < 2)
+  // A source number is {recall, index}, so the lock sources must be a power
+  // of two and fill the low bits of the index field. Fewer sources, hosts or
+  // timeout bits than the package gives are for the proofs only.
+  if (LOCK_SOURCES != 2 ** LOCK_W || LOCK_SOURCES < 2 || LOCK_SOURCES > LOCK_ENTRIES
+      || RECALL_SOURCES < 1 || RECALL_SOURCES > LOCK_SOURCES || RECALL_SOURCES > RECALL_SLOTS
+      || HOSTS < 2 || HOSTS > NUM_HOSTS || TIMEOUT_W < 2 || QUEUE_DEPTH < 2)
   begin : gen_size_check
-    $error("lam_bi_trk needs a full lock index, the recall slots after it and a queue of two");
+    $error("lam_bi_trk needs a power-of-two lock index, recall sources within it and two hosts");
   end
 
-  typedef logic [NUM_HOSTS-1:0] host_mask_t;
+  typedef logic [HOSTS-1:0] host_mask_t;
 
-  function automatic logic [HOST_W-1:0] lowest_host(host_mask_t hosts);
-    logic [HOST_W-1:0] host_index;
+  function automatic logic [HOST_INDEX_W-1:0] lowest_host(host_mask_t hosts);
+    logic [HOST_INDEX_W-1:0] host_index;
     host_index = '0;
-    for (int host = NUM_HOSTS - 1; host >= 0; host--) begin
+    for (int host = HOSTS - 1; host >= 0; host--) begin
       if (hosts[host]) begin
-        host_index = HOST_W'(host);
+        host_index = HOST_INDEX_W'(host);
       end
     end
     return host_index;
   endfunction
 
-  function automatic logic [HOST_W:0] host_count(host_mask_t hosts);
-    logic [HOST_W:0] count;
+  function automatic logic [HOST_INDEX_W:0] host_count(host_mask_t hosts);
+    logic [HOST_INDEX_W:0] count;
     count = '0;
-    for (int host = 0; host < NUM_HOSTS; host++) begin
-      count = count + (HOST_W + 1)'(hosts[host]);
+    for (int host = 0; host < HOSTS; host++) begin
+      count = count + (HOST_INDEX_W + 1)'(hosts[host]);
     end
     return count;
   endfunction
@@ -85,28 +95,28 @@ module lam_bi_trk
   // A source is busy from its request until both masks are empty. A pair
   // moves from send_q to pend_q when its BI is picked, so pend_q also holds
   // BIs still in the load stage or a host queue.
-  logic       [  BI_SOURCES-1:0] busy_q;
-  logic       [  BI_SOURCES-1:0] gen_q;
-  logic       [  BI_SOURCES-1:0] expired_q;
-  host_mask_t [  BI_SOURCES-1:0] send_q;
-  host_mask_t [  BI_SOURCES-1:0] pend_q;
-  logic       [ LINE_ADDR_W-1:0] line_q        [BI_SOURCES];
-  logic       [BI_TIMEOUT_W-1:0] deadline_q    [BI_SOURCES];
+  logic       [    SOURCES-1:0] busy_q;
+  logic       [    SOURCES-1:0] gen_q;
+  logic       [    SOURCES-1:0] expired_q;
+  host_mask_t [    SOURCES-1:0] send_q;
+  host_mask_t [    SOURCES-1:0] pend_q;
+  logic       [LINE_ADDR_W-1:0] line_q        [SOURCES];
+  logic       [  TIMEOUT_W-1:0] deadline_q    [SOURCES];
 
-  logic       [  BI_SOURCES-1:0] request;
-  logic       [  BI_SOURCES-1:0] source_end;
-  host_mask_t [  BI_SOURCES-1:0] pick_taken;
-  host_mask_t [  BI_SOURCES-1:0] ack_taken;
-  host_mask_t [  BI_SOURCES-1:0] send_next;
-  host_mask_t [  BI_SOURCES-1:0] pend_next;
+  logic       [    SOURCES-1:0] request;
+  logic       [    SOURCES-1:0] source_end;
+  host_mask_t [    SOURCES-1:0] pick_taken;
+  host_mask_t [    SOURCES-1:0] ack_taken;
+  host_mask_t [    SOURCES-1:0] send_next;
+  host_mask_t [    SOURCES-1:0] pend_next;
 
   // MARKED HOSTS
   // A host this slice times out is held as marked until the register shows
   // it, so that no BI reaches it in the cycles the register takes.
-  host_mask_t                    own_mark_q;
-  host_mask_t                    marked;
-  host_mask_t                    timeout_hosts;
-  host_mask_t                    clear_hosts;
+  host_mask_t                   own_mark_q;
+  host_mask_t                   marked;
+  host_mask_t                   timeout_hosts;
+  host_mask_t                   clear_hosts;
 
   assign marked = csr_unresp | own_mark_q;
   assign clear_hosts = marked | timeout_hosts;
@@ -123,11 +133,11 @@ module lam_bi_trk
   // A free-running cycle count and a deadline per source stand in for a
   // down-counter per source, so the idle sources toggle no flops. The
   // deadline is never the current count, because the timeout is 1 to 65535.
-  logic [BI_TIMEOUT_W-1:0] now_q;
-  logic [BI_TIMEOUT_W-1:0] timeout_cycles;
-  logic [BI_TIMEOUT_W-1:0] request_deadline;
+  logic [TIMEOUT_W-1:0] now_q;
+  logic [TIMEOUT_W-1:0] timeout_cycles;
+  logic [TIMEOUT_W-1:0] request_deadline;
 
-  assign timeout_cycles   = (csr_bi_timeout == '0) ? BI_TIMEOUT_W'(1) : csr_bi_timeout;
+  assign timeout_cycles   = (csr_bi_timeout == '0) ? TIMEOUT_W'(1) : csr_bi_timeout;
   assign request_deadline = now_q + timeout_cycles;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,17 +152,17 @@ module lam_bi_trk
   assign bi_lock_req_ready = 1'b1;
   assign bi_sfilt_recall_ready = 1'b1;
 
-  for (genvar source = 0; source < BI_SOURCES; source++) begin : gen_source
+  for (genvar source = 0; source < SOURCES; source++) begin : gen_source
     host_mask_t request_hosts;
     logic [LINE_ADDR_W-1:0] request_line;
 
-    if (source < LOCK_ENTRIES) begin : gen_lock
+    if (source < LOCK_SOURCES) begin : gen_lock
       assign request[source] = lock_bi_req_valid && (lock_bi_req_lock == LOCK_IDX_W'(source));
       assign request_hosts = lock_bi_req_hosts;
       assign request_line = lock_bi_req_line;
     end else begin : gen_recall
       assign request[source] = sfilt_bi_recall_valid
-          && (sfilt_bi_recall_slot == RECALL_IDX_W'(source - LOCK_ENTRIES));
+          && (sfilt_bi_recall_slot == RECALL_IDX_W'(source - LOCK_SOURCES));
       assign request_hosts = sfilt_bi_recall_hosts;
       assign request_line = sfilt_bi_recall_line;
     end
@@ -183,30 +193,30 @@ module lam_bi_trk
   // BI PICK
   // A host in turn among those with a BI to send and room in their queue,
   // counting the BI in the load stage, then a source in turn for that host.
-  logic       [NUM_HOSTS-1:0][   BI_SOURCES-1:0] want;
-  logic       [NUM_HOSTS-1:0][   BI_SOURCES-1:0] source_pick;
-  logic       [NUM_HOSTS-1:0][     SOURCE_W-1:0] source_pick_index;
-  host_mask_t                                    host_want;
-  host_mask_t                                    host_room;
-  host_mask_t                                    host_request;
-  host_mask_t                                    host_grant;
-  logic                                          host_pick_valid;
-  logic       [   HOST_W-1:0]                    host_pick_index;
+  logic       [       HOSTS-1:0][      SOURCES-1:0] want;
+  logic       [       HOSTS-1:0][      SOURCES-1:0] source_pick;
+  logic       [       HOSTS-1:0][     SOURCE_W-1:0] source_pick_index;
+  host_mask_t                                       host_want;
+  host_mask_t                                       host_room;
+  host_mask_t                                       host_request;
+  host_mask_t                                       host_grant;
+  logic                                             host_pick_valid;
+  logic       [HOST_INDEX_W-1:0]                    host_pick_index;
 
-  logic                                          load_valid_q;
-  logic       [   HOST_W-1:0]                    load_host_q;
-  logic       [ SOURCE_W-1:0]                    load_source_q;
-  logic       [NUM_HOSTS-1:0][QUEUE_COUNT_W-1:0] queue_count;
+  logic                                             load_valid_q;
+  logic       [HOST_INDEX_W-1:0]                    load_host_q;
+  logic       [    SOURCE_W-1:0]                    load_source_q;
+  logic       [       HOSTS-1:0][QUEUE_COUNT_W-1:0] queue_count;
 
-  for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_pick
+  for (genvar host = 0; host < HOSTS; host++) begin : gen_pick
     logic load_to_host;
 
-    for (genvar source = 0; source < BI_SOURCES; source++) begin : gen_want
+    for (genvar source = 0; source < SOURCES; source++) begin : gen_want
       assign want[host][source] = send_q[source][host];
     end
 
     lam_bi_trk_pick #(
-        .N(BI_SOURCES)
+        .N(SOURCES)
     ) source_arb (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -217,13 +227,13 @@ module lam_bi_trk
         .pick_index(source_pick_index[host])
     );
 
-    assign load_to_host = load_valid_q && (load_host_q == HOST_W'(host));
+    assign load_to_host = load_valid_q && (load_host_q == HOST_INDEX_W'(host));
     assign host_room[host] = (int'(queue_count[host]) + int'(load_to_host)) < QUEUE_DEPTH;
     assign host_request[host] = host_want[host] && host_room[host] && !marked[host];
   end
 
   lam_rr_arb #(
-      .N(NUM_HOSTS)
+      .N(HOSTS)
   ) host_arb (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -234,8 +244,8 @@ module lam_bi_trk
       .grant_index (host_pick_index)
   );
 
-  for (genvar source = 0; source < BI_SOURCES; source++) begin : gen_taken
-    for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_host
+  for (genvar source = 0; source < SOURCES; source++) begin : gen_taken
+    for (genvar host = 0; host < HOSTS; host++) begin : gen_host
       assign pick_taken[source][host] = host_grant[host] && source_pick[host][source];
     end
   end
@@ -265,7 +275,7 @@ module lam_bi_trk
   assign load_bi.line = line_q[load_source_q];
   assign load_bi.id.slice = SLICE_BIT_VALUE;
   assign load_bi.id.recall = load_source_q[SOURCE_W-1];
-  assign load_bi.id.index = load_source_q[LOCK_IDX_W-1:0];
+  assign load_bi.id.index = load_source_q[LOCK_W-1:0];
   assign load_bi.id.gen = gen_q[load_source_q];
 
   // HOST QUEUES
@@ -273,15 +283,15 @@ module lam_bi_trk
   // emptied, and its BIs end with the mark.
   host_mask_t queue_push;
   host_mask_t queue_pop;
-  lam_bi_t [NUM_HOSTS-1:0][QUEUE_DEPTH-1:0] queue_entry;
+  lam_bi_t [HOSTS-1:0][QUEUE_DEPTH-1:0] queue_entry;
 
-  for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_queue
+  for (genvar host = 0; host < HOSTS; host++) begin : gen_queue
     logic    [QUEUE_COUNT_W-1:0] count_q;
     logic    [QUEUE_COUNT_W-1:0] count_next;
     lam_bi_t [  QUEUE_DEPTH-1:0] entry_q;
     lam_bi_t [  QUEUE_DEPTH-1:0] entry_next;
 
-    assign queue_push[host] = load_push && (load_host_q == HOST_W'(host));
+    assign queue_push[host] = load_push && (load_host_q == HOST_INDEX_W'(host));
     assign queue_pop[host]  = slice_hport_bi_valid[host] && hport_slice_bi_ready[host];
 
     always_comb begin
@@ -329,27 +339,27 @@ module lam_bi_trk
   // BI_ACK MATCH
   // A BI_ACK answers a pending pair of its host whose BI the port has taken,
   // with the source's current generation. Anything else is a stray.
-  logic       [NUM_HOSTS-1:0][SOURCE_W-1:0] ack_source;
-  host_mask_t                               ack_known;
-  host_mask_t                               ack_queued;
-  host_mask_t                               ack_match;
-  host_mask_t                               ack_stray;
+  logic       [HOSTS-1:0][SOURCE_W-1:0] ack_source;
+  host_mask_t                           ack_known;
+  host_mask_t                           ack_queued;
+  host_mask_t                           ack_match;
+  host_mask_t                           ack_stray;
 
-  for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_ack
+  for (genvar host = 0; host < HOSTS; host++) begin : gen_ack
     lam_bi_id_t ack;
 
     assign ack = hport_slice_bi_ack[host];
-    assign ack_source[host] = {ack.recall, ack.index};
+    assign ack_source[host] = {ack.recall, ack.index[LOCK_W-1:0]};
     assign ack_known[host] = (ack.slice == SLICE_BIT_VALUE)
-        && (!ack.recall || (int'(ack.index) < RECALL_SLOTS));
+        && (int'(ack.index) < (ack.recall ? RECALL_SOURCES : LOCK_SOURCES));
 
     // not yet taken by the port
     always_comb begin
-      ack_queued[host] = load_valid_q && (load_host_q == HOST_W'(host))
+      ack_queued[host] = load_valid_q && (load_host_q == HOST_INDEX_W'(host))
           && (load_source_q == ack_source[host]);
       for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
         if ((int'(queue_count[host]) > slot)
-            && ({queue_entry[host][slot].id.recall, queue_entry[host][slot].id.index}
+            && ({queue_entry[host][slot].id.recall, queue_entry[host][slot].id.index[LOCK_W-1:0]}
                 == ack_source[host])) begin
           ack_queued[host] = 1'b1;
         end
@@ -362,8 +372,8 @@ module lam_bi_trk
     assign ack_stray[host] = hport_slice_bi_ack_valid[host] && !ack_match[host];
   end
 
-  for (genvar source = 0; source < BI_SOURCES; source++) begin : gen_ack_taken
-    for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_host
+  for (genvar source = 0; source < SOURCES; source++) begin : gen_ack_taken
+    for (genvar host = 0; host < HOSTS; host++) begin : gen_host
       assign ack_taken[source][host] = ack_match[host] && (ack_source[host] == SOURCE_W'(source));
     end
   end
@@ -373,8 +383,8 @@ module lam_bi_trk
   // cycle, two cycles after the deadline at the earliest. Every host still
   // unsent or pending on it then times out, except one answered in that
   // cycle, and is marked at once.
-  logic       [ BI_SOURCES-1:0] expire_now;
-  logic       [ BI_SOURCES-1:0] timeout_pick;
+  logic       [    SOURCES-1:0] expire_now;
+  logic       [    SOURCES-1:0] timeout_pick;
   logic                         timeout_pick_valid;
   logic       [   SOURCE_W-1:0] timeout_pick_index;
   logic                         timeout_valid_q;
@@ -382,12 +392,12 @@ module lam_bi_trk
   host_mask_t                   timeout_acked;
   logic       [LINE_ADDR_W-1:0] timeout_line;
 
-  for (genvar source = 0; source < BI_SOURCES; source++) begin : gen_expire
+  for (genvar source = 0; source < SOURCES; source++) begin : gen_expire
     assign expire_now[source] = busy_q[source] && (deadline_q[source] == now_q);
   end
 
   lam_bi_trk_pick #(
-      .N(BI_SOURCES)
+      .N(SOURCES)
   ) timeout_arb (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -412,7 +422,7 @@ module lam_bi_trk
     end
   end
 
-  for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_timeout_acked
+  for (genvar host = 0; host < HOSTS; host++) begin : gen_timeout_acked
     assign timeout_acked[host] = ack_match[host] && (ack_source[host] == timeout_source_q);
   end
 
@@ -439,17 +449,17 @@ module lam_bi_trk
 
   // DONE REPORTS
   // Ends wait in a vector per kind, and one of each kind is reported a cycle.
-  logic [LOCK_ENTRIES-1:0] lock_done_q;
-  logic [LOCK_ENTRIES-1:0] lock_done_pick;
-  logic                    lock_done_pick_valid;
-  logic [  LOCK_IDX_W-1:0] lock_done_pick_index;
-  logic [RECALL_SLOTS-1:0] recall_done_q;
-  logic [RECALL_SLOTS-1:0] recall_done_pick;
-  logic                    recall_done_pick_valid;
-  logic [RECALL_IDX_W-1:0] recall_done_pick_index;
+  logic [  LOCK_SOURCES-1:0] lock_done_q;
+  logic [  LOCK_SOURCES-1:0] lock_done_pick;
+  logic                      lock_done_pick_valid;
+  logic [        LOCK_W-1:0] lock_done_pick_index;
+  logic [RECALL_SOURCES-1:0] recall_done_q;
+  logic [RECALL_SOURCES-1:0] recall_done_pick;
+  logic                      recall_done_pick_valid;
+  logic [      RECALL_W-1:0] recall_done_pick_index;
 
   lam_bi_trk_pick #(
-      .N(LOCK_ENTRIES)
+      .N(LOCK_SOURCES)
   ) lock_done_arb (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -461,7 +471,7 @@ module lam_bi_trk
   );
 
   lam_rr_arb #(
-      .N(RECALL_SLOTS)
+      .N(RECALL_SOURCES)
   ) recall_done_arb (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -481,8 +491,8 @@ module lam_bi_trk
       bi_sfilt_recall_done_valid <= 1'b0;
       bi_sfilt_recall_done_slot <= '0;
     end else begin
-      lock_done_q <= (lock_done_q & ~lock_done_pick) | source_end[LOCK_ENTRIES-1:0];
-      recall_done_q <= (recall_done_q & ~recall_done_pick) | source_end[BI_SOURCES-1:LOCK_ENTRIES];
+      lock_done_q <= (lock_done_q & ~lock_done_pick) | source_end[LOCK_SOURCES-1:0];
+      recall_done_q <= (recall_done_q & ~recall_done_pick) | source_end[SOURCES-1:LOCK_SOURCES];
       bi_lock_done_valid <= lock_done_pick_valid;
       bi_sfilt_recall_done_valid <= recall_done_pick_valid;
       if (lock_done_pick_valid) begin
@@ -538,7 +548,7 @@ module lam_bi_trk
   logic [BACKLOG_W-1:0] stray_backlog_q;
 
   function automatic logic [BACKLOG_W-1:0] backlog_step(logic [BACKLOG_W-1:0] backlog,
-                                                        logic [HOST_W:0] events);
+                                                        logic [HOST_INDEX_W:0] events);
     logic [BACKLOG_W:0] total;
     total = {1'b0, backlog} + (BACKLOG_W + 1)'(events) - (BACKLOG_W + 1)'(backlog != '0);
     return (total > {1'b0, BACKLOG_MAX}) ? BACKLOG_MAX : total[BACKLOG_W-1:0];
