@@ -43,18 +43,23 @@ module lam_bi_trk_chk
     input logic                                                 bi_evt_timeout,
     input logic                                                 bi_evt_stray,
     input logic         [       SOURCES-1:0]                    busy_q,
+    input logic         [       SOURCES-1:0]                    unit_gen_q,
+    input logic         [         HOSTS-1:0]                    unit_own_mark_q,
     input logic         [       SOURCES-1:0][        HOSTS-1:0] send_q,
     input logic         [       SOURCES-1:0][        HOSTS-1:0] pend_q,
     input logic         [         HOSTS-1:0]                    ack_match,
     input logic         [         HOSTS-1:0]                    ack_stray,
     input logic         [         HOSTS-1:0]                    timeout_hosts,
+    input logic                                                 timeout_valid_q,
     input logic         [      SOURCE_W-1:0]                    timeout_source_q,
     input logic         [         HOSTS-1:0]                    clear_hosts,
     input logic                                                 load_valid_q,
     input logic         [  HOST_INDEX_W-1:0]                    load_host_q,
+    input logic         [      SOURCE_W-1:0]                    load_source_q,
     input logic         [         HOSTS-1:0]                    queue_push,
     input logic         [         HOSTS-1:0]                    queue_pop,
     input logic         [         HOSTS-1:0][QUEUE_COUNT_W-1:0] queue_count,
+    input lam_bi_t      [         HOSTS-1:0][  QUEUE_DEPTH-1:0] queue_entry,
     input logic         [     BACKLOG_W-1:0]                    sent_backlog_q,
     input logic         [     BACKLOG_W-1:0]                    timeout_backlog_q,
     input logic         [     BACKLOG_W-1:0]                    stray_backlog_q,
@@ -333,6 +338,98 @@ module lam_bi_trk_chk
     assert property (queue_push[host] |-> !clear_hosts[host]);
   end
 
+  // UNIT STATE
+  // These hold in every reachable state. The proof at a reduced size needs
+  // them as induction invariants, and here they are checked at full size.
+  logic       [SOURCES-1:0] done_waiting;
+  logic       [SOURCES-1:0] idle_with_pair;
+  logic       [SOURCES-1:0] marked_with_pair;
+  host_mask_t               queue_nonempty;
+  host_mask_t [SOURCES-1:0] held;
+  logic                     held_twice;
+  logic                     held_unknown;
+  logic                     held_old_gen;
+
+  assign done_waiting = {recall_done_q, lock_done_q};
+
+  function automatic logic source_known(logic [SOURCE_W-1:0] source);
+    return !source[SOURCE_W-1] || (int'(source[LOCK_W-1:0]) < RECALL_SOURCES);
+  endfunction
+
+  function automatic logic id_known(lam_bi_id_t id);
+    return (id.slice == SLICE_BIT_VALUE)
+        && (int'(id.index) < (id.recall ? RECALL_SOURCES : LOCK_SOURCES));
+  endfunction
+
+  always_comb begin
+    for (int source = 0; source < SOURCES; source++) begin
+      idle_with_pair[source]   = !busy_q[source] && ((send_q[source] | pend_q[source]) != '0);
+      marked_with_pair[source] = ((send_q[source] | pend_q[source]) & unit_own_mark_q) != '0;
+    end
+    for (int host = 0; host < HOSTS; host++) begin
+      queue_nonempty[host] = (queue_count[host] != '0);
+    end
+  end
+
+  // places of the BIs picked and not yet taken by a port
+  always_comb begin
+    logic [SOURCE_W-1:0] source;
+    source = '0;
+    held = '0;
+    held_twice = 1'b0;
+    held_unknown = 1'b0;
+    held_old_gen = 1'b0;
+    if (load_valid_q) begin
+      if (source_known(load_source_q) && int'(load_host_q) < HOSTS) begin
+        held[load_source_q][load_host_q] = 1'b1;
+      end else begin
+        held_unknown = 1'b1;
+      end
+    end
+    for (int host = 0; host < HOSTS; host++) begin
+      for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+        if (int'(queue_count[host]) > slot) begin
+          source = {
+            queue_entry[host][slot].id.recall, queue_entry[host][slot].id.index[LOCK_W-1:0]
+          };
+          if (!id_known(queue_entry[host][slot].id)) begin
+            held_unknown = 1'b1;
+          end else begin
+            held_twice = held_twice || held[source][host];
+            held_old_gen = held_old_gen || (queue_entry[host][slot].id.gen != gen_q[source]);
+            held[source][host] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  unit_gen_a :
+  assert property (unit_gen_q == gen_q);
+
+  unit_own_mark_a :
+  assert property (unit_own_mark_q == own_mark_q);
+
+  use_state_a :
+  assert property (outstanding_q == (busy_q | done_waiting | done)
+      && (busy_q & done_waiting) == '0 && (busy_q & done) == '0 && (done_waiting & done) == '0);
+
+  masks_apart_a :
+  assert property ((send_q & pend_q) == '0 && idle_with_pair == '0);
+
+  timeout_source_known_a :
+  assert property (timeout_valid_q |-> source_known(timeout_source_q));
+
+  // Each pending pair whose BI no port has taken holds it in exactly one
+  // place with the current generation, and no other BI is held.
+  bis_held_once_a :
+  assert property (held == (pend_q & ~sent_q) && !held_twice && !held_unknown && !held_old_gen);
+
+  // A host the tracker has marked holds no pair and no BI.
+  marked_host_empty_a :
+  assert property ((unit_own_mark_q & queue_nonempty) == '0 && marked_with_pair == '0
+      && !(load_valid_q && unit_own_mark_q[load_host_q]));
+
   // DONE REPORTS
   // Exactly one report a use, after every pair has ended.
   lock_done_once_a :
@@ -490,18 +587,23 @@ bind lam_bi_trk lam_bi_trk_chk #(
     .bi_evt_timeout            (bi_evt_timeout),
     .bi_evt_stray              (bi_evt_stray),
     .busy_q                    (busy_q),
+    .unit_gen_q                (gen_q),
+    .unit_own_mark_q           (own_mark_q),
     .send_q                    (send_q),
     .pend_q                    (pend_q),
     .ack_match                 (ack_match),
     .ack_stray                 (ack_stray),
     .timeout_hosts             (timeout_hosts),
+    .timeout_valid_q           (timeout_valid_q),
     .timeout_source_q          (timeout_source_q),
     .clear_hosts               (clear_hosts),
     .load_valid_q              (load_valid_q),
     .load_host_q               (load_host_q),
+    .load_source_q             (load_source_q),
     .queue_push                (queue_push),
     .queue_pop                 (queue_pop),
     .queue_count               (queue_count),
+    .queue_entry               (queue_entry),
     .sent_backlog_q            (sent_backlog_q),
     .timeout_backlog_q         (timeout_backlog_q),
     .stray_backlog_q           (stray_backlog_q),
