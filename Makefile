@@ -73,11 +73,13 @@ FORMAL_TASKS := \
   lam_lock_mfifo:cover_two_ports lam_lock_mfifo:cover_four_ports lam_lock_mfifo:cover_free_list \
   lam_rbuf:prove lam_rbuf:cover \
   lam_hport:prove_tags lam_hport:prove_flush lam_hport:cover_tags lam_hport:cover_flush \
-  lam_mreq_wr:prove lam_mreq_wr:bound lam_mreq_wr:cover
+  lam_mreq_wr:prove lam_mreq_wr:bound lam_mreq_wr:cover \
+  lam_bi_trk:prove_small lam_bi_trk:prove_odd lam_bi_trk:prove_eight lam_bi_trk:prove_wide_count \
+  lam_bi_trk:cover_small
 
-# The snoop filter and BI tracker tasks take about 50 minutes of processor
-# time together, so CI leaves them to FULL=1, which every release runs.
-FORMAL_FULL_TASKS := lam_sfilt:prove lam_sfilt:cover lam_bi_trk:bound lam_bi_trk:cover
+# The snoop filter tasks take about 17 minutes of processor time together,
+# so CI leaves them to FULL=1, which every release runs.
+FORMAL_FULL_TASKS := lam_sfilt:prove lam_sfilt:cover
 ifeq ($(FULL),1)
 FORMAL_TASKS += $(FORMAL_FULL_TASKS)
 endif

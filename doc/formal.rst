@@ -753,25 +753,90 @@ Not proved here:
 BI tracker
 ----------
 
-``formal/lam_bi_trk_formal.sv`` instantiates ``lam_bi_trk`` at its full
-size: 136 sources (128 lock entries and 8 recall slots), eight hosts, a
-16-bit BI_TIMEOUT and host queues of two. The unit has a parameter for its
-queue depth only. The source count comes from the package's lock entries and
-recall slots, and its parameter check requires the lock entries to fill the
-index field, so the sources cannot be reduced without a change to the unit.
+``lam_bi_trk`` takes its size from four parameters, each defaulting to the
+package's value, so the slice's instance is the full-size unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Parameter
+     - Default
+     - Sizes
+   * - ``LOCK_SOURCES``
+     - ``LOCK_ENTRIES`` (128)
+     - Lock-entry sources. A power of two of at least two, because a
+       source number is ``{recall, index}`` and the lock sources fill the
+       low bits of the index field.
+   * - ``RECALL_SOURCES``
+     - ``RECALL_SLOTS`` (8)
+     - Recall sources, from one up to the lock sources.
+   * - ``HOSTS``
+     - ``NUM_HOSTS`` (8)
+     - Host masks, host queues, the host pick and the BI and BI_ACK ports.
+   * - ``TIMEOUT_W``
+     - ``BI_TIMEOUT_W`` (16)
+     - BI_TIMEOUT, the cycle count and the stored deadlines.
+
+The message and error-record fields keep the package's widths. A BI_ACK
+whose index names no source of a reduced unit is a stray.
+
+``formal/lam_bi_trk_formal.sv`` instantiates the unit through these
+parameters with host queues of two, as the slice does. We prove it at four
+sizes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Lock sources
+     - Recall sources
+     - Hosts
+     - Cycle count
+   * - ``prove_small``, ``cover_small``
+     - 2
+     - 2
+     - 2
+     - 3 bits
+   * - ``prove_odd``
+     - 4
+     - 3
+     - 3
+     - 4 bits
+   * - ``prove_eight``
+     - 8
+     - 8
+     - 8
+     - 5 bits
+   * - ``prove_wide_count``
+     - 8
+     - 8
+     - 8
+     - 16 bits
+
+``prove_odd`` has source and host counts that are not powers of two, so
+the picks and the BI_ACK decode meet indices that name nothing.
+``prove_eight`` has the full host count and recall slots.
+``prove_wide_count`` adds the full cycle count but leaves out the time bound
+and its invariants (harness parameter ``CHECK_TIME``). With them, the
+induction at that size had not finished after more than 10 minutes and was
+stopped.
 
 The harness keeps the same shadow as ``lam_bi_trk_chk``: per source whether
 a use is outstanding (from its request to its done report) and its
 generation, and per pair (source, host) whether it is open (from the request
 until its BI_ACK, its timeout or its host's mark) and whether the port has
 taken its BI. A host is marked while BI_UNRESP or the tracker's own timeout
-mark shows it.
+mark shows it. For the time bound it also counts the cycles since each
+request and keeps the timeout taken with it.
 
 The harness assumes that a source asks only while no use of it is
-outstanding (``ask_when_idle_m``, ``recall_when_idle_m``). To keep the
-search short only lock entries 0 and 1 and recall slots 0 and 1 ask, and
-BI_TIMEOUT is at most 6. BI_ACKs (any identifier, strays and old generations
-included), the ports' ready and BI_UNRESP are free.
+outstanding (``ask_when_idle_m``, ``recall_when_idle_m`` in the checker)
+and that only sources of the reduced unit ask. BI_ACKs (any identifier, strays and old
+generations included), the ports' ready, BI_TIMEOUT and BI_UNRESP are free.
+The cycle count must be longer than the sources plus two, so that a busy
+source's deadline does not come round again before its pairs have ended.
+Every size above meets this.
 
 .. list-table::
    :header-rows: 1
@@ -784,64 +849,131 @@ included), the ports' ready and BI_UNRESP are free.
      - The tracker's to-send and pending masks are exactly the open pairs.
        A pair ends by a matching BI_ACK, by its source's timeout or by its
        host's mark, and a timeout names only open pairs that no BI_ACK ends
-       in that cycle.
+       in that cycle. A timeout ends every pair of its source.
      - ``masks_are_open_pairs_a``, ``unsent_never_taken_a``,
-       ``timeout_of_open_pairs_a``, ``clear_only_marked_a``
+       ``timeout_of_open_pairs_a``, ``timeout_takes_all_a``,
+       ``clear_only_marked_a``
+   * - Pair ends in time
+     - A pair is open no longer than its timeout plus the two timeout
+       stages plus one cycle for each source, and no timeout comes before
+       the timeout plus the two stages.
+     - ``pair_ends_in_time_a``, ``timeout_not_early_a``
    * - Done once
      - A done report comes only for an outstanding use that is not busy and
        has no open pair, and it ends the use, so a second report fails. A
        use that is not busy waits for its report.
-     - ``lock_done_once_a``, ``recall_done_once_a``, ``done_waits_a``
+     - ``lock_done_once_a``, ``recall_done_once_a``, ``done_waits_a``,
+       ``busy_within_use_a``
    * - Generation
      - A BI_ACK ends a pair only if it carries the source's current
        generation and the port has taken the BI. A BI taken by a port
-       carries that generation.
+       names a source of the unit and carries that generation.
      - ``ack_match_exact_a``, ``old_gen_ack_dropped_a``, ``bi_fields_a``
    * - Marked hosts
      - No BI is offered to a marked host, and a BI the port takes is of an
        open pair not yet sent.
      - ``no_bi_to_marked_host_a``, ``bi_of_open_pair_a``
 
-``done_waits_a``, ``old_gen_ack_dropped_a`` and the mask check of
-``recall_done_once_a`` were added to ``lam_bi_trk_chk`` with this harness.
-``bitrk-test`` (seeds 1 to 3) passed with them bound, and no log holds
-an assertion failure. Its target, too, looks only for the testbench's pass
-line.
+The induction step needs these invariants, which the harness asserts as
+well:
 
-The ``bound`` task checks every property from reset to depth 12 (cycles 0
-to 11) and passed. In that depth a source asks, its BIs are picked, loaded,
-queued and taken by a port, answered or timed out, and its done is
-reported. The ``cover`` task reaches, within 5 cycles, a done report of each
-kind, a matching BI_ACK, a timeout, a timeout in the cycle of a matching
-BI_ACK, and a BI_ACK with the old generation for an open pair whose BI the
-port has taken.
+* The unit's generation bits and own marks equal the shadow's.
+* A use is outstanding exactly while its source is busy, waits for its
+  done report or reports it, and only one of these holds at a time. The
+  to-send and pending masks do not overlap, and a source that is not busy
+  has no pair.
+* Each pending pair whose BI no port has taken holds it in exactly one
+  place (the load stage or its host's queue), with the source's current
+  generation, and no other BI is held. A queue and the load stage together
+  hold no more than the queue depth.
+* A host that the tracker has marked has no pair, nothing queued and
+  nothing in the load stage.
+* The load stage, the timeout stage and the timeout pick's last choice name
+  sources and hosts of the unit.
+* A busy source's deadline minus the cycle count equals its timeout minus
+  its age. While it has pairs and is neither expired nor in the timeout
+  stage, its age is at most its timeout. While it is expired, the cycles it
+  has waited are at most the distance the timeout pick has moved since the
+  expiry, which is less than the distance from the pick's position at the
+  expiry to the source. In the timeout stage its age is between its
+  timeout plus two and its timeout plus one plus the source count.
+
+The first five are also concurrent assertions in ``lam_bi_trk_chk``
+(``unit_gen_a``, ``unit_own_mark_a``, ``use_state_a``, ``masks_apart_a``,
+``bis_held_once_a``, ``queue_credit_a``, ``marked_host_empty_a``,
+``timeout_source_known_a``). The time invariants are in the harness only,
+and the checker checks the bound itself.
+
+The prove tasks use k-induction over one step (smtbmc with Bitwuzla), so
+the properties hold at every depth for these sizes, and no bounded task is
+needed. The ``cover_small`` task reaches, within 9 cycles of its 12, a done
+report of each kind, a matching BI_ACK, a timeout, a timeout in the cycle
+of a matching BI_ACK, a BI_ACK with the old generation for an open pair
+whose BI the port has taken, a pair ended by the tracker's own mark of its
+host, a full host queue and a timeout after the longest wait (the timeout
+plus one plus the source count).
+
+We checked the harness with deliberate test faults, each one line changed
+in a copy of the unit that is not part of the repository. Every fault
+failed ``prove_small`` in the induction step, and no trace from reset was
+searched for.
+
+.. list-table:: Deliberate test faults of the BI tracker
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Fault
+     - Failing assertion
+   * - A BI_ACK matches while its BI is still queued
+     - ``ack_match == ack_expected``
+   * - A mark does not clear the to-send mask
+     - open pairs
+   * - A BI picked for a host marked in that cycle enters the load stage
+     - marked host holds nothing
+   * - A timeout also names the host answered in that cycle
+     - timeout of open pairs
+   * - A source ends while BIs are still pending
+     - idle source has no pair
+   * - A marked host's queue still offers its BI
+     - no BI to a marked host
+   * - The generation does not flip on a request
+     - unit generation
+   * - An expired source is never marked expired
+     - age within the timeout
+   * - The timeout stage never fires
+     - age within the timeout
+   * - The deadline is one cycle late
+     - deadline
+
+One more fault, a BI pushed into the queue of a host marked in that cycle,
+passed. The mark empties that queue in the same cycle, so the fault changes
+nothing.
+
+The five tasks take about 70 s of processor time together, so they run in
+CI. Their rows in the results table are from one run of ``make formal``
+with ``FORMAL_TASKS`` set to these tasks, one at a time, at a load near 15.
+
+The new assertions of ``lam_bi_trk_chk`` were run with ``bitrk-test``
+(seeds 1 to 3) and with ``smoke`` and the BI tests of the default build
+(seed 1), and all passed.
 
 Not checked here:
 
-* Any depth beyond 12 cycles, sources other than lock entries 0 and 1 and
-  recall slots 0 and 1, and BI_TIMEOUT above 6. The round-robin picks over
-  all 136 sources, the wrap of the cycle count and long timeouts are left to
-  the simulation assertions.
-* That every pair ends within its timeout (``pair_ends_in_time_a`` in
-  simulation), which needs a greater depth.
+* Lock sources above 8. An induction at the full 136 sources and 8 hosts,
+  without the time invariants, did not finish within 10 minutes and was
+  stopped. The full size is left to the simulation assertions.
+* The time bound with 8 hosts and a 16-bit cycle count (see
+  ``prove_wide_count`` above).
+* Host queues deeper than two, which the slice does not use.
 * A bound on the wait for a done report. ``done_waits_a`` shows that an
   ended use waits for its report and the report picks are round-robin, but
   no bound is checked.
+* The line that a BI carries (``bi_fields_a`` checks it in simulation),
+  ``bi_held_until_taken_a`` and ``queue_count_step_a``.
 * The error records and the event counts.
-
-To prove these properties by induction at a small size, the unit needs
-parameters that today are package constants, each with the package's value
-as its default:
-
-* the number of lock-entry sources (``LOCK_ENTRIES``), used by the request
-  decode, the source loops and the lock done vector, with the parameter
-  check relaxed so that the index field need not be full,
-* the number of recall sources (``RECALL_SLOTS``),
-* the number of hosts (``NUM_HOSTS``), for the masks, the queues, the host
-  pick and the BI_ACK ports,
-* the width of BI_TIMEOUT and of the cycle count (``BI_TIMEOUT_W``).
-
-None of these is a one-line change, so the unit was left as it is.
+* The assumptions. They are not proved of the lock table and the snoop
+  filter. The checker states the first, so the unit testbench and the
+  top-level tests check it in simulation.
 
 Running
 -------
@@ -970,16 +1102,32 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
      - Cover, 9 of 9 within 14 cycles
      - 255 s
      - 130 s
-   * - ``lam_bi_trk`` ``bound``
-     - BI tracker, 136 sources, 8 hosts
-     - Bounded, depth 12
-     - 1768 s
-     - 564 s
-   * - ``lam_bi_trk`` ``cover``
-     - BI tracker, 136 sources, 8 hosts
-     - Cover, 6 of 6 within 5 cycles
-     - 1650 s
-     - 1375 s
+   * - ``lam_bi_trk`` ``prove_small``
+     - BI tracker, 2 lock and 2 recall sources, 2 hosts, 3-bit count
+     - Induction, k = 1
+     - 2 s
+     - 2 s
+   * - ``lam_bi_trk`` ``prove_odd``
+     - BI tracker, 4 lock and 3 recall sources, 3 hosts, 4-bit count
+     - Induction, k = 1
+     - 6 s
+     - 6 s
+   * - ``lam_bi_trk`` ``prove_eight``
+     - BI tracker, 8 lock and 8 recall sources, 8 hosts, 5-bit count
+     - Induction, k = 1
+     - 39 s
+     - 39 s
+   * - ``lam_bi_trk`` ``prove_wide_count``
+     - BI tracker, 8 lock and 8 recall sources, 8 hosts, 16-bit count,
+       no time bound
+     - Induction, k = 1
+     - 19 s
+     - 17 s
+   * - ``lam_bi_trk`` ``cover_small``
+     - BI tracker, 2 lock and 2 recall sources, 2 hosts, 3-bit count
+     - Cover, 9 of 9 within 9 cycles
+     - 4 s
+     - 4 s
 
 The times are from one run of ``make formal`` on the shared 8-core machine
 while other jobs kept its load between 15 and 45, so the wall times are
@@ -994,7 +1142,7 @@ tasks alone, two at a time at a similar load, after the port queues were
 deepened from two to eight and before the route copy took the lock rows. The
 three rows of ``lam_mreq_wr`` are from a later run of those tasks alone, one
 at a time with the commands of ``make formal``, after the write slots began to
-carry their posting hosts. The rows of ``lam_sfilt`` and ``lam_bi_trk`` are
+carry their posting hosts. The rows of ``lam_sfilt`` are
 from runs of those tasks alone with sby and the same scripts, up to five at a
 time beside simulations, at a load between 30 and 60. Tools were Yosys 0.69,
 SBY 0.68, Bitwuzla 0.8.2 and Yices 2.7.0.
