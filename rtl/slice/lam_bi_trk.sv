@@ -351,7 +351,8 @@ module lam_bi_trk
     assign ack = hport_slice_bi_ack[host];
     assign ack_source[host] = {ack.recall, ack.index[LOCK_W-1:0]};
     assign ack_known[host] = (ack.slice == SLICE_BIT_VALUE)
-        && (int'(ack.index) < (ack.recall ? RECALL_SOURCES : LOCK_SOURCES));
+        && (!ack.recall || (int'(ack.index) < RECALL_SOURCES))
+        && (ack.recall || (int'(ack.index) < LOCK_SOURCES));
 
     // not yet taken by the port
     always_comb begin
