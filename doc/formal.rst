@@ -949,9 +949,10 @@ One more fault, a BI pushed into the queue of a host marked in that cycle,
 passed. The mark empties that queue in the same cycle, so the fault changes
 nothing.
 
-The five tasks take about 70 s of processor time together, so they run in
+The five tasks take about 75 s of processor time together, so they run in
 CI. Their rows in the results table are from one run of ``make formal``
-with ``FORMAL_TASKS`` set to these tasks, one at a time, at a load near 15.
+with ``FORMAL_TASKS`` set to these tasks, one at a time, at a load between
+17 and 24.
 
 The new assertions of ``lam_bi_trk_chk`` were run with ``bitrk-test``
 (seeds 1 to 3) and with ``smoke`` and the BI tests of the default build
@@ -1105,29 +1106,29 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
    * - ``lam_bi_trk`` ``prove_small``
      - BI tracker, 2 lock and 2 recall sources, 2 hosts, 3-bit count
      - Induction, k = 1
-     - 2 s
+     - 10 s
      - 2 s
    * - ``lam_bi_trk`` ``prove_odd``
      - BI tracker, 4 lock and 3 recall sources, 3 hosts, 4-bit count
      - Induction, k = 1
-     - 6 s
-     - 6 s
+     - 33 s
+     - 7 s
    * - ``lam_bi_trk`` ``prove_eight``
      - BI tracker, 8 lock and 8 recall sources, 8 hosts, 5-bit count
      - Induction, k = 1
-     - 39 s
-     - 39 s
+     - 178 s
+     - 42 s
    * - ``lam_bi_trk`` ``prove_wide_count``
      - BI tracker, 8 lock and 8 recall sources, 8 hosts, 16-bit count,
        no time bound
      - Induction, k = 1
+     - 65 s
      - 19 s
-     - 17 s
    * - ``lam_bi_trk`` ``cover_small``
      - BI tracker, 2 lock and 2 recall sources, 2 hosts, 3-bit count
      - Cover, 9 of 9 within 9 cycles
-     - 4 s
-     - 4 s
+     - 15 s
+     - 5 s
 
 The times are from one run of ``make formal`` on the shared 8-core machine
 while other jobs kept its load between 15 and 45, so the wall times are
