@@ -24,10 +24,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# The macros and their halos take about 23% of the core, and the standard
-# cells about a third of the rest before repair.
-export DIE_AREA = 0 0 480 480
-export CORE_AREA = 2.16 2.16 477.84 477.84
+# With the snoop filter the slice has about 85,000 um2 of standard cells
+# before repair. Its way RAMs of 64 sets are small enough to stay in flops,
+# so the macros are those of the slice without it. The macros and their halos
+# take about a fifth of the core, and the standard cells about 40% of the rest
+# before repair.
+export DIE_AREA = 0 0 520 520
+export CORE_AREA = 2.16 2.16 517.84 517.84
 export PLACE_DENSITY = 0.50
 
 # CLOCK TREE
