@@ -244,6 +244,7 @@ module lam_bi_trk
   // The picked BI reads its line and enters its host's queue a cycle later.
   // A host marked meanwhile drops it.
   logic    load_push;
+  logic    load_in_range;
   lam_bi_t load_bi;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -261,12 +262,16 @@ module lam_bi_trk
     end
   end
 
+  // The picks never name a source past the last recall slot. The reads are
+  // still gated by the range, so that none passes the end of an array and
+  // the netlist has no value left open for the equivalence proof.
+  assign load_in_range = int'(load_source_q) < BI_SOURCES;
   assign load_push = load_valid_q && !clear_hosts[load_host_q];
-  assign load_bi.line = line_q[load_source_q];
+  assign load_bi.line = load_in_range ? line_q[load_source_q] : '0;
   assign load_bi.id.slice = SLICE_BIT_VALUE;
   assign load_bi.id.recall = load_source_q[SOURCE_W-1];
   assign load_bi.id.index = load_source_q[LOCK_IDX_W-1:0];
-  assign load_bi.id.gen = gen_q[load_source_q];
+  assign load_bi.id.gen = load_in_range && gen_q[load_source_q];
 
   // HOST QUEUES
   // Shift registers with the head in slot 0. A marked host's queue is
@@ -379,6 +384,7 @@ module lam_bi_trk
   logic       [   SOURCE_W-1:0] timeout_pick_index;
   logic                         timeout_valid_q;
   logic       [   SOURCE_W-1:0] timeout_source_q;
+  logic                         timeout_in_range;
   host_mask_t                   timeout_acked;
   logic       [LINE_ADDR_W-1:0] timeout_line;
 
@@ -416,9 +422,10 @@ module lam_bi_trk
     assign timeout_acked[host] = ack_match[host] && (ack_source[host] == timeout_source_q);
   end
 
-  assign timeout_hosts = (timeout_valid_q && busy_q[timeout_source_q])
+  assign timeout_in_range = int'(timeout_source_q) < BI_SOURCES;
+  assign timeout_hosts = (timeout_valid_q && timeout_in_range && busy_q[timeout_source_q])
       ? ((send_q[timeout_source_q] | pend_q[timeout_source_q]) & ~timeout_acked & ~marked) : '0;
-  assign timeout_line = line_q[timeout_source_q];
+  assign timeout_line = timeout_in_range ? line_q[timeout_source_q] : '0;
 
   // SOURCE FLOPS
   always_ff @(posedge clk or negedge rst_n) begin
