@@ -23,7 +23,7 @@ help:
 	@echo "make mutants               planted one-line faults against their tests and proofs"
 	@echo "make model                 model checks of the protocol"
 	@echo "make synth                 synthesis and timing of $(TOP) at 333 MHz"
-	@echo "make pnr                   layout of one slice with a 64-line cache"
+	@echo "make pnr                   layout of one slice with a 64-line cache and a 64-set snoop filter"
 	@echo "make gate                  one test and the reset check on the netlist of make synth"
 	@echo "make clean                 remove $(BUILD_DIR)/"
 

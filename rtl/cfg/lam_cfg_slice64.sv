@@ -1,4 +1,4 @@
-// Build options of the slice layout: the default options with a 64-line cache.
+// Build options of the slice layout: the defaults with a 64-line cache and 64 filter sets.
 package lam_cfg_pkg;
 
   localparam bit LAM_COMBINE = 1'b1;
