@@ -64,7 +64,9 @@ pick() { grep -P "^[^\t]*\t[^\t]*\t$1\t" <<<"$all" | shuf -n "$2" --random-sourc
 [ -f "$table" ] || printf '%s\n' \
   '# Deliberate test bugs. Each row is applied to a copy of the tree by run.sh, never to the design.' \
   $'id\tunit_file\tline\tclass\toperator\told\tnew\ttest\tnote' >"$table"
-next=$(($(grep -c '^M[0-9]' "$table" || true) + 1))
+# Rows that did not build leave the table, so new rows are numbered past the
+# highest id rather than the row count.
+next=$(($(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > top) top = n } END { print top + 0 }' "$table") + 1))
 { pick control "$half"; pick data "$((count - half))"; } | while IFS=$'\t' read -r file line kind name old new; do
   printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t-\t-\n' "$next" "$file" "$line" "$kind" "$name" "$old" "$new"
   next=$((next + 1))
