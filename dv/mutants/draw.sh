@@ -59,7 +59,9 @@ random_source() { openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt </dev/zero
 
 all=$(candidates "$@")
 half=$((count / 2))
-pick() { grep -P "^[^\t]*\t[^\t]*\t$1\t" <<<"$all" | shuf -n "$2" --random-source=<(random_source); }
+# A draw of one row takes no control row, and shuf -n 0 would end the pipe
+# early and stop the script under pipefail.
+pick() { [ "$2" -gt 0 ] || return 0; grep -P "^[^\t]*\t[^\t]*\t$1\t" <<<"$all" | shuf -n "$2" --random-source=<(random_source); }
 
 [ -f "$table" ] || printf '%s\n' \
   '# Deliberate test bugs. Each row is applied to a copy of the tree by run.sh, never to the design.' \
