@@ -1,7 +1,7 @@
 Planted faults
 ==============
 
-The table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, each a
+The table ``dv/mutants/mutants.tsv`` holds 38 deliberate test bugs, each a
 one-line change to a unit of the RTL. ``make mutants`` copies the tree once
 per row into ``build/mutants/``, changes the line in that copy and runs the
 row's test on it. The design itself is never changed. A row names either a
@@ -12,6 +12,40 @@ Each test also runs once on an unmutated copy, and a kill only counts against
 a test that passes there. A test is cut off after ``MUTANT_TIMEOUT`` seconds
 (900, as for the test suite) and a proof after ``MUTANT_PROOF_TIMEOUT`` seconds (1800). A time-out
 is never a kill. The testbench's own cycle watchdog is.
+
+Draws
+-----
+
+Rows are drawn with ``dv/mutants/draw.sh COUNT SEED FILE...``. The script
+lists every line of the files to which one of its operators applies, sorts
+the lines into control and data lines, and takes half of the rows from each
+with ``shuf`` seeded by SEED. The test of each row is named before the table
+is committed, and the table is committed before any run. A later draw only
+adds rows, and a row leaves the table only if its copy does not build or its
+line is gone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Rows
+     - Seed
+     - Files
+   * - M01 to M30
+     - not recorded
+     - units of the slice, the front end, the ALU and ``lam_pkg``
+   * - M31 to M38
+     - 1121
+     - ``lam_sfilt.sv``, ``lam_bi_trk.sv`` and ``lam_bi_trk_pick.sv``, four
+       control and four data rows
+   * - M39
+     - 1122
+     - the same three files, one data row
+
+M35 fell on a continuation line of the parameter check in ``lam_bi_trk``.
+Its copy stops at elaboration on the check's ``$error``, so the row left the
+table and M39 was drawn in its place. The script does not skip the lines of
+such checks, so a later draw can hit one again.
 
 Outcomes
 --------
@@ -52,8 +86,8 @@ Equivalence proofs
 ------------------
 
 A proof reads the unit from the unmutated copy as ``gold`` and from the
-mutated copy as ``gate``, with the default build's parameters. Two methods
-are used.
+mutated copy as ``gate``, with the default build's parameters except where
+the table says otherwise. Two methods are used.
 
 .. list-table::
    :header-rows: 1
@@ -81,6 +115,11 @@ are used.
      - M01, M14
      - SymbiYosys, k-induction of depth 5 with Bitwuzla, four tasks
      - D, E
+   * - ``lam_sfilt.ys``
+     - M38
+     - Yosys equivalence passes on ``lam_sfilt`` at 64 sets (the slice64
+       build), with a bound on the write queues proven in the same run
+     - A, F, G
 
 The Yosys equivalence passes match the signals of the two copies by name,
 then prove every matched signal and every output equal
@@ -94,6 +133,12 @@ then prove every matched signal and every output equal
   start from. That cycle is a reset cycle, in which PREADY is held low.
 * D. Reset is held in the first cycle and may return in any later one.
 * E. The two parts are joined by reasoning, as below.
+* F. In ``lam_sfilt.ys`` every X constant is read as 1 in both copies
+  (``setundef -one``) instead of 0.
+* G. The filter RAMs are black boxes. The two copies of each RAM are merged
+  into one, whose inputs must be proven equal. ``equiv_induct`` has no model
+  of a black box, so it leaves the RAMs out and takes their read data as
+  free.
 
 ``lam_alu_fp.sby`` has four tasks. ``merge_gold`` and ``merge_gate`` run
 the harness ``lam_alu_fp_merge.sv`` on each copy of ``lam_alu_fp``. It
@@ -114,7 +159,8 @@ kill, ``lam_intake.ys`` fails on M09, ``lam_csr.ys`` on M24 and
 ``lam_alu_fp_lane.ys`` on M30. ``lam_alu_fp.sby`` fails on two faults planted
 in a scratch copy for the check: ``valid_d6`` taken from ``valid_d4`` in
 ``lam_alu_fp`` fails ``merge_gate``, and the adder's result loaded on
-``valid_d4`` fails ``fadd_narrow``.
+``valid_d4`` fails ``fadd_narrow``. ``lam_sfilt.ys`` fails on M36, which the
+tests kill, with 512 cells of ``pinned_q`` unproven.
 
 Reads past the end of the mask
 ------------------------------
@@ -133,10 +179,31 @@ read X.
   it in simulation, but gates may not. The ALU testbench checks that every
   lane enable of a known FP slot is known, which kills M17.
 
+Reads past the end of a write queue
+-----------------------------------
+
+M38 turns ``<`` into ``<=`` in the snoop filter's row view, in the loop over
+the four entries of a way's write queue. The last iteration reads entry 4,
+which does not exist, and compares its set with the row's. The compare is X,
+and the iteration is guarded by ``4 < queue_count_q``.
+
+* The simulator never takes the iteration, since its condition is either 0
+  or X.
+* A queue holds at most three writes. A release pushes at most one write a
+  cycle against one pop, and a recall end or a reservation pushes only while
+  the queue holds at most one. The guard is therefore never true, under any
+  reading of the X.
+* ``lam_sfilt.ys`` reads the X as 1 (F above), the reading under which the
+  iteration could act. It adds an equivalence cell that ties bit 2 of each
+  queue count to 0, so the bound is proven by induction together with the
+  copies' other signals. Without those cells the proof fails at 64 sets,
+  with 288 cells unproven.
+
 What is not proved
 ------------------
 
-* The other builds. Every proof elaborates the default parameters.
+* The other builds. Every proof but ``lam_sfilt.ys`` elaborates the default
+  parameters.
 * For M01, that the mutated lane valid is high whenever the unmutated one
   is. It is one line of ``lam_alu_fp`` and was read, not proved.
 * For M26, the first cycle (C above).
@@ -144,6 +211,11 @@ What is not proved
   equivalent.
 * Starts where a matched flop differs between the copies (A above). Both
   copies start with X in the simulator.
+* For M38, the default size of 512 sets and the filter of slice 1
+  (``SLICE_ID`` 1). Two runs at 512 sets were killed by the system after
+  about ten minutes with the shared machine's memory nearly full, and a
+  third was stopped after 15 minutes, still in ``equiv_simple``. The loop that M38 changes does not
+  depend on the set count, which was read, not proved.
 
 Results
 -------
@@ -154,20 +226,69 @@ Results
    * - Outcome
      - Rows
    * - killed
-     - 24
+     - 30
    * - equivalent
-     - 5 (M01, M14, M16, M25, M26)
+     - 6 (M01, M14, M16, M25, M26, M38)
    * - waived
-     - 1 (M22)
+     - 2 (M22, M32)
    * - survived
      - 0
+   * - failed
+     - 0
 
-The figures come from one run of ``make mutants`` on eight jobs, which took
-22 minutes on a machine shared with other work at a load average of 40 to
-50. In that run the unmutated ``plru_victims`` hit the time limit of 600 s
-then in force, so M19 was run again alone with the 900 s limit, and was
-killed. The proofs took the times below, as wall clock and as the CPU time
-that the tools reported.
+The figures come from one run of ``make mutants`` with ``MUTANT_JOBS=3``,
+which took 1483 s on a machine shared with other work, at load averages
+between 9 and 20 where we looked. The table now holds two waived rows, the
+most it may hold.
+
+The rows on the snoop filter and the BI tracker ended as below. A kill by a
+checker means a concurrent assertion of the unit's bound checker failed in
+the test.
+
+.. list-table:: Rows on the back-invalidation units
+   :header-rows: 1
+   :widths: 8 22 24 46
+
+   * - Row
+     - Unit
+     - Test
+     - Outcome
+   * - M31
+     - ``lam_bi_trk_pick``
+     - ``bi_random``
+     - killed by ``bi_done_expected_a`` and ``lock_done_once_a``
+   * - M32
+     - ``lam_sfilt``
+     - ``bi_extent_revoke``
+     - waived, see the note in the table
+   * - M33
+     - ``lam_sfilt``
+     - ``bi_random``
+     - killed by the scoreboard, a BI to a host that is not a recorded
+       holder
+   * - M34
+     - ``lam_sfilt``
+     - ``bi_random``
+     - killed by ``queue_no_overflow_a``
+   * - M36
+     - ``lam_sfilt``
+     - ``bi_set_pinned``
+     - killed by the scoreboard, a WRITE recorded while a holder had no BI
+   * - M37
+     - ``lam_bi_trk``
+     - ``bi_unresponsive_host``
+     - killed by ``pair_ends_in_time_a``
+   * - M38
+     - ``lam_sfilt``
+     - ``proof:lam_sfilt``
+     - equivalent
+   * - M39
+     - ``lam_bi_trk``
+     - ``bi_random``
+     - killed by ``masks_are_open_pairs_a``
+
+The proofs took the times below, as wall clock and as the CPU time that the
+tools reported.
 
 .. list-table:: Proof times in ``make mutants``
    :header-rows: 1
@@ -178,21 +299,25 @@ that the tools reported.
      - CPU
    * - M01
      - ``lam_alu_fp.sby``
-     - 1025 s
-     - 344 s over four tasks
+     - 170 s
+     - 152 s over four tasks
    * - M14
      - ``lam_alu_fp.sby``
-     - 662 s
-     - 368 s over four tasks
-   * - M25
-     - ``lam_alu_fp_lane.ys``
-     - 296 s
-     - 31 s
+     - 101 s
+     - 285 s over four tasks
+   * - M38
+     - ``lam_sfilt.ys``
+     - 222 s
+     - 182 s
    * - M26
      - ``lam_csr.ys``
-     - 266 s
+     - 69 s
+     - 32 s
+   * - M25
+     - ``lam_alu_fp_lane.ys``
+     - 64 s
      - 27 s
    * - M16
      - ``lam_intake.ys``
-     - 37 s
-     - 3 s
+     - 25 s
+     - 9 s
