@@ -59,12 +59,16 @@ random_source() { openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt </dev/zero
 
 all=$(candidates "$@")
 half=$((count / 2))
-pick() { grep -P "^[^\t]*\t[^\t]*\t$1\t" <<<"$all" | shuf -n "$2" --random-source=<(random_source); }
+# A draw of one row takes no control row, and shuf -n 0 would end the pipe
+# early and stop the script under pipefail.
+pick() { [ "$2" -gt 0 ] || return 0; grep -P "^[^\t]*\t[^\t]*\t$1\t" <<<"$all" | shuf -n "$2" --random-source=<(random_source); }
 
 [ -f "$table" ] || printf '%s\n' \
   '# Deliberate test bugs. Each row is applied to a copy of the tree by run.sh, never to the design.' \
   $'id\tunit_file\tline\tclass\toperator\told\tnew\ttest\tnote' >"$table"
-next=$(($(grep -c '^M[0-9]' "$table" || true) + 1))
+# Rows that did not build leave the table, so new rows are numbered past the
+# highest id rather than the row count.
+next=$(($(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > top) top = n } END { print top + 0 }' "$table") + 1))
 { pick control "$half"; pick data "$((count - half))"; } | while IFS=$'\t' read -r file line kind name old new; do
   printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t-\t-\n' "$next" "$file" "$line" "$kind" "$name" "$old" "$new"
   next=$((next + 1))
