@@ -207,7 +207,13 @@ module tb;
              lam_cfg_pkg::LAM_COMBINE, lam_cfg_pkg::LAM_HALF, lam_cfg_pkg::LAM_ECC, lam_cfg_pkg::LAM_CAS128,
              lam_cfg_pkg::LAM_BI);
     env.reset(16);
-    test.run();
+    if (test.needs_back_invalidation() && !lam_cfg_pkg::LAM_BI) begin
+      $display("%s: the build has no back-invalidation, so the test checks only that READ_S and EVICT are refused",
+               test_name);
+      test.run_without_option();
+    end else begin
+      test.run();
+    end
     env.finish(test.read_back);
     test.report();
 

@@ -14,6 +14,15 @@ class lam_test;
   virtual function void report();
   endfunction
 
+  // A test of back-invalidation runs run_without_option() instead of run()
+  // on a build without LAM_BI.
+  virtual function bit needs_back_invalidation();
+    return 1'b0;
+  endfunction
+
+  virtual task run_without_option();
+  endtask
+
   // ADDRESSES
   // PA[40:28] extent, PA[27:12] index, PA[11:7] cache set, PA[6] slice
   function line_t make_line(int unsigned slice, int unsigned set, int unsigned index, int unsigned extent = 0);

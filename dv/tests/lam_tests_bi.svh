@@ -241,6 +241,22 @@ class lam_bi_test extends lam_model_test;
     end
   endfunction
 
+  // BUILDS WITHOUT THE OPTION
+  // READ_S and EVICT are then request errors, and that is all the test
+  // checks.
+  virtual function bit needs_back_invalidation();
+    return 1'b1;
+  endfunction
+
+  virtual task run_without_option();
+    line_t line = make_line(0, 6, 5500);
+    start();
+    send(0, read_s_req(line));
+    send(1, request(OP_EVICT, ET_U64, addr_of(line)));
+    wait_quiet();
+    check(env.sb.status_records[0][ST_REQUEST_ERR] == 2, "READ_S and EVICT not refused without back-invalidation");
+  endtask
+
   // BI and BI_ACK cycles are taken in monitor cycles, as the probes are.
   task automatic begin_bi_test();
     begin_test();
