@@ -23,6 +23,15 @@ class lam_test;
   virtual task run_without_option();
   endtask
 
+  // Without LAM_BI, READ_S and EVICT are request errors.
+  task automatic check_bi_ops_refused();
+    line_t line = make_line(0, 6, 5500);
+    send(0, request(OP_READ_S, ET_U64, addr_of(line)));
+    send(1, request(OP_EVICT, ET_U64, addr_of(line)));
+    wait_quiet();
+    check(env.sb.status_records[0][ST_REQUEST_ERR] == 2, "READ_S and EVICT not refused without back-invalidation");
+  endtask
+
   // ADDRESSES
   // PA[40:28] extent, PA[27:12] index, PA[11:7] cache set, PA[6] slice
   function line_t make_line(int unsigned slice, int unsigned set, int unsigned index, int unsigned extent = 0);

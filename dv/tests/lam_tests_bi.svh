@@ -249,12 +249,8 @@ class lam_bi_test extends lam_model_test;
   endfunction
 
   virtual task run_without_option();
-    line_t line = make_line(0, 6, 5500);
     start();
-    send(0, read_s_req(line));
-    send(1, request(OP_EVICT, ET_U64, addr_of(line)));
-    wait_quiet();
-    check(env.sb.status_records[0][ST_REQUEST_ERR] == 2, "READ_S and EVICT not refused without back-invalidation");
+    check_bi_ops_refused();
   endtask
 
   // BI and BI_ACK cycles are taken in monitor cycles, as the probes are.

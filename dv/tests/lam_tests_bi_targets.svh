@@ -11,14 +11,6 @@ class lam_bi_target_test extends lam_target_test;
     $display("%s: not measured, the build has no back-invalidation", name);
     return 1'b0;
   endfunction
-
-  task automatic refused_ops();
-    line_t line = make_line(0, 6, 5500);
-    send(0, request(OP_READ_S, ET_U64, addr_of(line)));
-    send(1, request(OP_EVICT, ET_U64, addr_of(line)));
-    wait_quiet();
-    check(env.sb.status_records[0][ST_REQUEST_ERR] == 2, "READ_S and EVICT not refused without back-invalidation");
-  endtask
 endclass
 
 class target_read_s_hit_test extends lam_bi_target_test;
@@ -37,7 +29,7 @@ class target_read_s_hit_test extends lam_bi_target_test;
     longint unsigned read_worst;
     start();
     if (!built("read_s_hit")) begin
-      refused_ops();
+      check_bi_ops_refused();
       return;
     end
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -72,7 +64,7 @@ class target_read_s_stream_test extends lam_bi_target_test;
     longint unsigned first_cycle;
     start();
     if (!built("read_s_stream")) begin
-      refused_ops();
+      check_bi_ops_refused();
       return;
     end
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -115,7 +107,7 @@ class bi_write_eight_holders_test extends lam_bi_target_test;
     longint unsigned free_total;
     start();
     if (!built("write_eight_holders")) begin
-      refused_ops();
+      check_bi_ops_refused();
       return;
     end
     foreach (env.hosts[h]) begin
@@ -164,7 +156,7 @@ class bi_hot_line_readers_test extends lam_bi_target_test;
     longint unsigned fetch_adds[NUM_SLICES];
     start();
     if (!built("bi_hot_line_readers")) begin
-      refused_ops();
+      check_bi_ops_refused();
       return;
     end
     foreach (env.hosts[h]) begin
