@@ -18,7 +18,7 @@ help:
 	@echo "make elab                  synthesis lint of the default and min builds"
 	@echo "make test SEED=n BUILD=b   test suite on one build (default), or on every build with BUILD=all"
 	@echo "make test BUILD=all FULL=1 whole suite on every build, as a release runs it"
-	@echo "make coverage SEED=n       line, branch and cover-point coverage under Verilator, default and min builds (BUILD=all: every build)"
+	@echo "make coverage SEED=n       line, branch and cover-point coverage under Verilator, default build (BUILD=all: every build)"
 	@echo "make formal                proofs of the lock table, queues, request buffer, host ports, write slots, snoop filter and BI tracker"
 	@echo "make mutants               planted one-line faults against their tests and proofs"
 	@echo "make model                 model checks of the protocol"

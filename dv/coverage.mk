@@ -6,9 +6,11 @@ COV_OUT := build/coverage
 COV_VERILATOR ?= verilator
 COV_MERGE ?= verilator_coverage
 COV_CC ?= cc
-# The default and minimal builds take both sides of every option, so they
-# alone are measured unless BUILD=all asks for every build.
-COV_BUILDS := $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),default min)
+# The default build alone is measured unless BUILD=all asks for every
+# build. Turning an option off removes logic and adds no counted line or
+# branch: the default and minimal builds together gave the same totals as the
+# default build alone, which also reaches every bin.
+COV_BUILDS := $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),default)
 COV_JOBS ?= $(DV_JOBS)
 COV_TIMEOUT ?= $(DV_TIMEOUT)
 COV_EXCLUSIONS := dv/coverage_exclusions.txt

@@ -99,13 +99,14 @@ DV_TESTS := \
   bi_evict_outstanding bi_corner_cases bi_holder_classes bi_recall_outcomes
 DV_RANDOM_START := random_mix reset_traffic
 
-# With BUILD=all the default build runs every test and the random starts.
-# The minimal build runs the tests that the options change, and each build
-# with one option off runs the smoke test and the tests whose checks depend
-# on that option. FULL=1 runs the whole suite on every build, as a release
-# does.
+# With BUILD=all the default build runs every test but the early-answer
+# ones, and the random starts. The minimal build runs the tests that the
+# options change, and each build with one option off runs the smoke test and
+# the tests whose checks depend on that option. FULL=1 runs the whole suite
+# on every build, as a release does, and BUILD=<build> on that build.
 DV_OPTION_TESTS := smoke random_mix fetching_ops posted_ops request_errors issue_distance_fp reset_traffic \
   registers target_accuracy target_read_s_hit
+DV_BUILD_TESTS_default := $(filter-out %_early,$(DV_TESTS))
 DV_BUILD_TESTS_min := $(DV_OPTION_TESTS)
 DV_BUILD_TESTS_no_combine := smoke random_mix posted_ops issue_distance_fp reset_traffic registers target_accuracy
 DV_BUILD_TESTS_no_half := smoke random_mix posted_ops issue_distance_fp reset_traffic registers target_accuracy
@@ -124,10 +125,10 @@ DV_SOURCES = -F rtl/build/$(1).f -F dv/tb.f dv/model/lam_model.c
 # RUNS
 # One result file per run, so make runs them side by side. The run passes
 # only if the simulator exits 0 and the testbench printed its PASS line.
-DV_FULL = $(or $(filter 1,$(FULL)),$(filter-out all,$(BUILD)),$(filter default,$(1)))
+DV_FULL = $(or $(filter 1,$(FULL)),$(filter-out all,$(BUILD)))
 DV_BUILD_TESTS = $(if $(call DV_FULL,$(1)),$(DV_TESTS),$(DV_BUILD_TESTS_$(1)))
 DV_UNLISTED = $(strip $(foreach b,$(DV_BUILDS),$(if $(call DV_BUILD_TESTS,$(b)),,$(b))))
-DV_BUILD_STARTS = $(if $(call DV_FULL,$(1)),$(addsuffix .random_start,$(DV_RANDOM_START)))
+DV_BUILD_STARTS = $(if $(or $(call DV_FULL,$(1)),$(filter default,$(1))),$(addsuffix .random_start,$(DV_RANDOM_START)))
 DV_RUNS = $(DV_OUT)/$(firstword $(DV_BUILDS))/model_fp.result \
   $(foreach b,$(DV_BUILDS),$(patsubst %,$(DV_OUT)/$(b)/%.result,$(call DV_BUILD_TESTS,$(b)) $(call DV_BUILD_STARTS,$(b))))
 
