@@ -1032,11 +1032,13 @@ ends in the cycle of the lookup that reports it is not waited for.
 
 A READ_S whose host is not marked reserves a way at intake if its lock entry
 has neither a hit nor a reservation. The reservation takes an invalid way, or
-else the pseudo-LRU victim among ways that are neither pinned nor Recalling.
+else the pseudo-LRU victim, among ways that are neither pinned nor Recalling
+and, when any of those has room in its write queue, only among those.
 A victim without unmarked holders is taken at once. A victim with holders is
 marked Recalling and given a recall slot, and the reservation waits for the
-slot's end. With every way pinned or Recalling, or no recall slot free, the
-READ_S reserves nothing. The reservation, the pin of an allocation and a
+slot's end. With every way pinned or Recalling, or a victim that needs a
+recall and no recall slot free, or one that needs none and has no room in
+its write queue, the READ_S reserves nothing. The reservation, the pin of an allocation and a
 lookup in one cycle see each other's changes, because every change to the
 flops is made in one stage and the RAM writes go through the bypassed queue.
 The pseudo-LRU is the exception. Its touch is written a cycle late, to keep
@@ -1130,8 +1132,11 @@ or pending on that source, less one answered in that cycle, then times out.
 The tracker reports the hosts to lam_csr, which marks them in BI_UNRESP, logs
 ERR_BI_TIMEOUT with the lowest host and the line, and counts them.
 
-The slice that times a host out treats it as marked at once and holds that
-mark until BI_UNRESP shows it. The other slice sees the mark with BI_UNRESP.
+The tracker of the slice that times a host out treats it as marked at once
+and holds that mark until BI_UNRESP shows it. The rest of that slice (intake,
+lock table and filter), and the other slice, see the mark with BI_UNRESP, so
+for the cycles between they can still grant the host, record it and ask
+BIs for it, which the tracker then strips.
 A marked host's column is cleared in every to-send and pending mask and its
 host queue is emptied. No further BI is sent to it, its bit is dropped from
 every holder mask as the mask is read, and its READ_S is not granted and
@@ -1147,7 +1152,8 @@ taking BIs fills only its own queue, and its pending sources still time out.
 A cycle can take BIs from several host queues, time out several hosts and
 see several strays, but each event output pulses once a cycle. The tracker
 therefore keeps an 8-bit count per event of those not yet pulsed, so the
-counters get every event, a few cycles late. The stray count saturates.
+counters get every event, a few cycles late. Both counts saturate at 255,
+which only the stray count can reach in practice.
 
 Extent walk
 ~~~~~~~~~~~

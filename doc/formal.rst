@@ -639,6 +639,9 @@ Not proved here:
   answers by tag, which is what ``answer_held_tag_m`` checks in simulation.
 * Progress of the arbiter, and the extent, cache-set and lock-set holds,
   which are left free.
+* The BI and BI_ACK channels. The harness builds the ports without
+  ``LAM_BI``, so the merge of the two slices' BIs and the steering of a
+  BI_ACK to its slice are checked only in simulation.
 * That the request buffer has a free entry for a host below its reserve.
   The request-buffer proof shows that its reported frees match each host's
   entries, and this proof that the ports count an entry until its free is

@@ -1308,9 +1308,11 @@ and the host then keeps the poisoned line. A response with an intake error has
 grant 0.
 
 A READ_S reserves a way at intake when its lock entry has neither a filter
-way nor a reservation, and its host is not marked. It takes an invalid way if
-there is one, and otherwise a victim chosen by the set's pseudo-LRU among the
-ways that are neither pinned nor Recalling. A victim with holders that are
+way nor a reservation, and its host is not marked. It chooses among the ways
+that are neither pinned nor Recalling, and only among those with fewer than
+two filter writes waiting when there are any. Of these it takes an invalid
+way if there is one, and otherwise a victim chosen by the set's pseudo-LRU,
+so an invalid way with two writes waiting can be passed over. A victim with holders that are
 not marked is recalled, and the reservation completes when the recall ends.
 A READ_S reserves nothing when every way of its set is pinned or Recalling,
 when the victim needs a recall and all eight recall slots of the slice are
@@ -1421,9 +1423,11 @@ from cycle m + 1. While the host is marked:
 
 The engine gives no guarantee about a marked host's copies. The host may keep
 and use a stale copy until software resets it. Software must reset the host
-before it clears the host's bit in BI_UNRESP, and then no BI_ACK of the host
-can still arrive. A BI_ACK of the host that arrives after the bit is cleared
-and names a BI then pending for it would be taken as that BI's answer.
+before it clears the host's bit in BI_UNRESP. The BI that the port presented
+at the mark, if any, stays valid across that reset until the host takes it,
+so the host must have taken it before its reset, or its BI_ACK can still
+arrive after the bit is cleared. Such a BI_ACK is a stray, unless it names a
+BI then pending for the host, which would take it as its answer.
 
 After the bit is cleared by a write whose setup cycle is w, a READ_S of the
 host whose ``TR_OP`` record is on the trace port in cycle w + 10 or later may
@@ -1756,8 +1760,9 @@ by both slices when both time it out before the mark reaches the second.
 A slice can take BIs from several host queues, time out several hosts and
 see several strays in one cycle, but it adds at most one of each to its
 counters a cycle. It keeps a count of those still to be added, so every
-event is counted, a burst a cycle per event later. The count of strays holds
-at most 255, and strays beyond it are not counted.
+event is counted, a burst a cycle per event later. The counts of strays and
+of timed-out hosts not yet added hold at most 255, and events beyond that are
+not counted. Only strays can reach it in practice.
 
 Events and errors reach the registers a fixed number of cycles after the
 slice sees them. The table gives, for each, the port event it is tied to
@@ -1888,7 +1893,9 @@ again. The walk is done when every recall of a line of the extent has ended,
 its own and any reservation recall started before it.
 
 An update that removes hosts therefore holds each slice's intake for at least
-512 cycles, plus the waits for pinned ways and for recall slots. A wait for
+512 cycles, plus the waits for pinned ways and for recall slots, about three
+cycles for each recall that the walk starts, and every cycle in which a
+request held at intake reads its set again. A wait for
 a slot lasts up to a BI timeout when a removed host does not answer. Every BI of the walk is
 answered or timed out before the access completes, and a removed host keeps
 no copy of a line of the extent after that unless it is marked. An update
