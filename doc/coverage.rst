@@ -2,12 +2,17 @@ Coverage
 ========
 
 ``make coverage`` measures line and branch coverage of the RTL and the bins
-of the testbench's cover groups, over the default and minimal builds (every
-build with ``BUILD=all``). The counts of all runs are merged, and the target
-fails below 90% of lines or of branches, or when any bin is never hit. The
-groups are sampled by modules in ``dv/tb/`` that are bound into the design
-and listed in ``dv/coverage.f``. The test build of the simulator does not
-read them.
+of the testbench's cover groups on the default build, and on every build
+with ``BUILD=all``. The counts of all runs are merged, and the target fails
+below 90% of lines or of branches, or when any bin is never hit. The groups
+are sampled by modules in ``dv/tb/`` that are bound into the design and
+listed in ``dv/coverage.f``. The test build of the simulator does not read
+them.
+
+CI measures the default build only, and the release runs measure every
+build. A run over the default and minimal builds gave the same line and
+branch totals as the default build alone, and the default build reaches
+every bin on its own.
 
 Cover groups
 ------------
