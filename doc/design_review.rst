@@ -1,11 +1,12 @@
 Design review
 =============
 
-The architecture plan was reviewed twice before its RTL was written, by
-reviewers who had no part in it and who read only the requirements and the
-plan. They worked concrete cases through it step by step and reported only
-faults they could show. The tables below keep each case, its severity, the fix
-now in the design (or the reason for none) and the test or run that covers it.
+The architecture plan was reviewed twice before its RTL was written. Each
+review was made apart from the plan's writing, from the requirements and the
+plan alone. It worked concrete cases through the plan step by step and
+reported only faults it could show. The tables below keep each case, its
+severity, the fix now in the design (or the reason for none) and the test or
+run that checks it.
 
 A case marked *open* in the last column has no passing test yet. The README's
 known-issues list carries every such case.
@@ -21,7 +22,7 @@ First review
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - R1
      - A FETCH_ADD issues at t and writes the cache RAM at D7. A second
        FETCH_ADD to the line issues at t+6 and reads the RAM in the cycle of
@@ -120,7 +121,7 @@ Second review
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - S1
      - A line holds FP32 values in elements 0 to 7 and integers in 8 to 15.
        A FADD.F32.P masked to elements 0 to 7 widens the whole line, and the
@@ -168,10 +169,9 @@ Second review
 Revisions after release 1.0
 ---------------------------
 
-The revisions of the plan after release 1.0 were reviewed once more by a
-reviewer who had no part in them and who worked cases through them in the
-same way. Their cases are numbered on from the first review, and each row
-is added here with the change that fixes it.
+The revisions of the plan after release 1.0 were reviewed once more in the
+same way, apart from their writing. Their cases are numbered on from the
+first review, and each row is added here with the change that fixes it.
 
 .. list-table::
    :header-rows: 1
@@ -181,7 +181,7 @@ is added here with the change that fixes it.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
    * - R11
      - Host 2 holds V, which has a filter way w and no lock entry. A READ_S
        of A, in the same set, picks w as its victim, marks it Recalling and
