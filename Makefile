@@ -16,10 +16,10 @@ endif
 help:
 	@echo "make lint                  Verilator and slang on every build in rtl/build"
 	@echo "make elab                  synthesis lint of the default and min builds"
-	@echo "make test SEED=n BUILD=b   test suite on one build (default), or on every build with BUILD=all"
+	@echo "make test SEED=n BUILD=b   whole suite on one build (default), or with BUILD=all the part of it that CI runs on each build"
 	@echo "make test BUILD=all FULL=1 whole suite on every build, as a release runs it"
 	@echo "make coverage SEED=n       line, branch and cover-point coverage under Verilator, default build (BUILD=all: every build)"
-	@echo "make formal                proofs of the lock table, queues, request buffer, host ports, write slots, snoop filter and BI tracker"
+	@echo "make formal                proofs of the lock table, queues, request buffer, host ports, write slots and BI tracker (FULL=1: also the snoop filter)"
 	@echo "make mutants               planted one-line faults against their tests and proofs"
 	@echo "make model                 model checks of the protocol"
 	@echo "make synth                 synthesis and timing of $(TOP) at 333 MHz"
