@@ -11,8 +11,10 @@ them.
 
 CI measures the default build only, and the release runs measure every
 build. A run over the default and minimal builds gave the same line and
-branch totals as the default build alone, and the default build reaches
-every bin on its own.
+branch figures as the default build alone, and the default build reaches
+every bin on its own. On release 1.1 the default build reached 3,100 of
+3,119 lines and 1,316 of 1,339 branches, and all seven builds together 3,106
+and 1,318.
 
 Cover groups
 ------------
