@@ -7,9 +7,8 @@ COV_VERILATOR ?= verilator
 COV_MERGE ?= verilator_coverage
 COV_CC ?= cc
 # The default build alone is measured unless BUILD=all asks for every
-# build. Turning an option off removes logic and adds no counted line or
-# branch: the default and minimal builds together gave the same totals as the
-# default build alone, which also reaches every bin.
+# build. It reaches every bin, and the minimal build added no covered line or
+# branch to it. All builds together cover a few lines more.
 COV_BUILDS := $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),default)
 COV_JOBS ?= $(DV_JOBS)
 COV_TIMEOUT ?= $(DV_TIMEOUT)

@@ -107,6 +107,7 @@ DV_RANDOM_START := random_mix reset_traffic
 DV_OPTION_TESTS := smoke random_mix fetching_ops posted_ops request_errors issue_distance_fp reset_traffic \
   registers target_accuracy target_read_s_hit
 DV_BUILD_TESTS_default := $(filter-out %_early,$(DV_TESTS))
+DV_BUILD_STARTS_default := $(DV_RANDOM_START)
 DV_BUILD_TESTS_min := $(DV_OPTION_TESTS)
 DV_BUILD_TESTS_no_combine := smoke random_mix posted_ops issue_distance_fp reset_traffic registers target_accuracy
 DV_BUILD_TESTS_no_half := smoke random_mix posted_ops issue_distance_fp reset_traffic registers target_accuracy
@@ -128,7 +129,7 @@ DV_SOURCES = -F rtl/build/$(1).f -F dv/tb.f dv/model/lam_model.c
 DV_FULL = $(or $(filter 1,$(FULL)),$(filter-out all,$(BUILD)))
 DV_BUILD_TESTS = $(if $(call DV_FULL,$(1)),$(DV_TESTS),$(DV_BUILD_TESTS_$(1)))
 DV_UNLISTED = $(strip $(foreach b,$(DV_BUILDS),$(if $(call DV_BUILD_TESTS,$(b)),,$(b))))
-DV_BUILD_STARTS = $(if $(or $(call DV_FULL,$(1)),$(filter default,$(1))),$(addsuffix .random_start,$(DV_RANDOM_START)))
+DV_BUILD_STARTS = $(addsuffix .random_start,$(if $(call DV_FULL,$(1)),$(DV_RANDOM_START),$(DV_BUILD_STARTS_$(1))))
 DV_RUNS = $(DV_OUT)/$(firstword $(DV_BUILDS))/model_fp.result \
   $(foreach b,$(DV_BUILDS),$(patsubst %,$(DV_OUT)/$(b)/%.result,$(call DV_BUILD_TESTS,$(b)) $(call DV_BUILD_STARTS,$(b))))
 
