@@ -46,6 +46,7 @@ class lam_host_agent;
   int unsigned late_acks;  // the next BIs taken are answered after late_delay
   int unsigned late_delay = 2000;
   bit ack_never;  // BIs taken are never answered
+  bit ack_on_take;  // a BI is answered in the cycle in which it is taken
 
   // HOST CACHE
   // silent drops and EVICTs of random copies, and reads of random copies,
@@ -229,13 +230,15 @@ class lam_host_agent;
       if (ack_never) begin
         answer.due = '1;
         bis_unanswered++;
+      end else if (answering && ack_on_take && !answer_now.stray && answer_now.id == vif.bi.id) begin
+        answer.due = '1;  // answered at this edge, see drive()
       end else if (late_acks > 0) begin
         late_acks--;
         answer.due = cycle + late_delay;
       end else begin
         answer.due = cycle + $urandom_range(ack_delay_max, ack_delay_min);
       end
-      if (!ack_never) add_answer(answer);
+      if (answer.due != '1) add_answer(answer);
     end
     if (bi_was_waiting && !(vif.bi_valid && vif.bi == bi_waiting))
       copies.fail_host(host, $sformatf("BI of line 0x%0h withdrawn or changed before it was taken", bi_waiting.line));
@@ -334,6 +337,14 @@ class lam_host_agent;
     if (bi_stopped) vif.bi_ready = 1'b0;
     else vif.bi_ready = ($urandom_range(999) < bi_ready_permille);
 
+    // The BI_ACK is presented with bi_ready, so both transfer at one edge.
+    if (ack_on_take && !ack_never && !answering && vif.bi_valid && vif.bi_ready) begin
+      answer_now.id = vif.bi.id;
+      answer_now.line = vif.bi.line;
+      answer_now.due = cycle;
+      answer_now.stray = 1'b0;
+      answering = 1'b1;
+    end
     if (!answering && answers.size() > 0 && answers[0].due <= cycle) begin
       answer_now = answers.pop_front();
       answering = 1'b1;
