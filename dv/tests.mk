@@ -96,7 +96,9 @@ DV_TESTS := \
   target_read_s_hit target_read_s_stream bi_write_eight_holders bi_hot_line_readers \
   bi_recalling_line bi_late_ack bi_unresponsive_host bi_reserve_behind_write bi_self bi_set_pinned \
   bi_host_late_never bi_stray_ack bi_extent_revoke bi_reset_recall bi_recall_write_wait bi_response_order \
-  bi_evict_outstanding bi_corner_cases bi_holder_classes bi_recall_outcomes
+  bi_evict_outstanding bi_corner_cases bi_holder_classes bi_recall_outcomes \
+  bi_reset_rules bi_non_changing bi_extent_recall bi_timeout_cycles bi_mark_rules bi_counters \
+  bi_ack_same_cycle bi_registers_off bi_evict_no_fold bi_marked_latency
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test but the early-answer
@@ -108,12 +110,13 @@ DV_OPTION_TESTS := smoke random_mix fetching_ops posted_ops request_errors issue
   registers target_accuracy target_read_s_hit
 DV_BUILD_TESTS_default := $(filter-out %_early,$(DV_TESTS))
 DV_BUILD_STARTS_default := $(DV_RANDOM_START)
-DV_BUILD_TESTS_min := $(DV_OPTION_TESTS)
+DV_BUILD_TESTS_min := $(DV_OPTION_TESTS) bi_registers_off
 DV_BUILD_TESTS_no_combine := smoke random_mix posted_ops issue_distance_fp reset_traffic registers target_accuracy
 DV_BUILD_TESTS_no_half := smoke random_mix posted_ops issue_distance_fp reset_traffic registers target_accuracy
 DV_BUILD_TESTS_no_ecc := smoke ecc_single_bit ecc_double_bit registers
 DV_BUILD_TESTS_no_cas128 := smoke random_mix fetching_ops reset_traffic registers
-DV_BUILD_TESTS_no_bi := smoke random_mix request_errors reset_traffic registers target_read_s_hit bi_random
+DV_BUILD_TESTS_no_bi := smoke random_mix request_errors reset_traffic registers target_read_s_hit bi_random \
+  bi_registers_off
 
 DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128 no_bi
 DV_BUILDS = $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),$(BUILD))
