@@ -747,12 +747,15 @@ class bi_mark_rules_test extends lam_bi_rules_test;
   localparam int unsigned Timeout = 200;
 
   // The line of slice 0 times out first. The mark ends the BI of the slice 1
-  // line, whose WRITE then completes before its own timeout.
+  // line, whose WRITE then completes before its own timeout, and a third
+  // line that host 3 holds gets no BI after the mark.
   task automatic both_slices();
     line_t first;
     line_t second;
+    line_t third;
     lam_probe write_first;
     lam_probe write_second;
+    lam_probe write_third;
     longint unsigned base[NUM_SLICES];
     longint unsigned after[NUM_SLICES];
     longint unsigned taken;
@@ -760,6 +763,7 @@ class bi_mark_rules_test extends lam_bi_rules_test;
 
     held_line(0, 8'h08, first);
     held_line(1, 8'h18, second);
+    held_line(1, 8'h08, third);
     set_bi_timeout(Timeout);
     foreach (base[s]) counter_of(s, CounterBiTimeout, base[s]);
     silence(8'h08);
@@ -769,9 +773,12 @@ class bi_mark_rules_test extends lam_bi_rules_test;
     taken = write_first.accept_cycle + BiRequestDelay + Timeout + TimeoutTaken;
     read_at(REG_BI_UNRESP, taken + UnrespDelay, unresp);
     check(unresp[NUM_HOSTS-1:0] == 8'h08, $sformatf("BI_UNRESP 0x%0h at the mark, host 3 expected", unresp));
+    write_third = issue(2, write_req(third, random_data()));
     wait_done(write_first);
     wait_done(write_second);
+    wait_done(write_third);
     wait_quiet();
+    check(bi_count(3, third) == 0, $sformatf("marked host 3 got %0d BIs for line 0x%0h", bi_count(3, third), third));
     check(bi_count(3, second) == 1, $sformatf("host 3 got %0d BIs for the slice 1 line", bi_count(3, second)));
     check(write_second.trace_cycle < write_second.accept_cycle + BiRequestDelay + Timeout + TimeoutTaken,
           $sformatf("slice 1 WRITE recorded %0d cycles after acceptance, not ended by the mark at %0d",
