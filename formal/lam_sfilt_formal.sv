@@ -811,28 +811,55 @@ module lam_sfilt_formal
     end
   end
 
-  // WALK WAITS FOR A LOCK
-  // A walk row that finds a pinned way of the extent and loads nothing into
-  // the buffer is read again.
-  logic [WAYS-1:0] row_locked;
-  logic walk_wait_q;
-  logic [SET_W-1:0] walk_wait_set_q;
+  // SETS NOT YET FULLY READ
+  // A set is unread from the start of a walk until a walk row of it finds
+  // no way of the extent that is locked or has a removed host. The walk
+  // never passes an unread set other than the one whose row is in flight,
+  // and it leaves WALK_READ only once no set is unread.
+  localparam logic [1:0] WALK_WAIT = 2'd2;
+  localparam logic [1:0] WALK_DONE = 2'd3;
+
+  logic [WAYS-1:0] row_open;
+  logic [SETS-1:0] unread_q;
+  logic walk_keeps_unread;
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      row_locked[way] = valid_now[dut.row_set_q][way] && pinned_now[dut.row_set_q][way]
-          && !recalling_now[dut.row_set_q][way]
-          && (tag_now[dut.row_set_q][way][TAG_BITS-1-:EXTENT_W] == walk_extent);
+      row_open[way] = valid_now[dut.row_set_q][way] && !recalling_now[dut.row_set_q][way]
+          && (tag_now[dut.row_set_q][way][TAG_BITS-1-:EXTENT_W] == walk_extent)
+          && (pinned_now[dut.row_set_q][way]
+              || ((holders_now[dut.row_set_q][way] & walk_hosts) != '0));
     end
-    if (rst_n && walk_wait_q) begin
-      walk_waits_for_lock_a : assert (dut.walk_set_q == {1'b0, walk_wait_set_q});
+    walk_keeps_unread = 1'b1;
+    for (int set = 0; set < SETS; set++) begin
+      if ((dut.walk_state_q == WALK_READ) && unread_q[set]
+          && !(dut.row_walk_q && (dut.row_set_q == SET_W'(set)))
+          && (dut.walk_set_q > (SET_W + 1)'(set))) begin
+        walk_keeps_unread = 1'b0;
+      end
+    end
+    if (((dut.walk_state_q == WALK_WAIT) || (dut.walk_state_q == WALK_DONE))
+        && (unread_q != '0)) begin
+      walk_keeps_unread = 1'b0;
+    end
+    if (rst_n) begin
+      walk_keeps_unread_a : assert (walk_keeps_unread);
     end
   end
 
   always_ff @(posedge clk) begin
-    walk_wait_q <= rst_n && dut.row_walk_q && (row_locked != '0) && !dut.buffer_load;
-    walk_wait_set_q <= dut.row_set_q;
+    if (!rst_n || (dut.walk_state_q == WALK_IDLE)) begin
+      unread_q <= '1;
+    end else if (dut.row_walk_q) begin
+      unread_q[dut.row_set_q] <= (row_open != '0);
+    end
   end
+
+  // a row to read again while the walk already holds a lower set
+  logic walk_holds_lower;
+
+  assign walk_holds_lower = dut.row_walk_q && (row_open != '0)
+      && (dut.walk_set_q < {1'b0, dut.row_set_q});
 
   // REACHABILITY
   int unsigned valid_count;
@@ -852,7 +879,9 @@ module lam_sfilt_formal
       cover (dut.queue_count_q[0] == COUNT_W'(2));
       cover (lookup_q && reserve_valid && (candidate == '0));
       cover ((valid_count == WAYS) && reserve_take);
-      cover (walk_wait_q);
+      cover (walk_holds_lower);
+      cover (walk_holds_lower && dut.buffer_valid_q);
+      cover (dut.walk_state_q == WALK_DONE);
       cover ((reserve_take || reserve_recall) && (pin_stays_q[dut.row_set_q] != '0));
     end
   end

@@ -57,8 +57,7 @@ module lam_sfilt_chk
     input logic                                     end_valid,
     input logic [RECALL_IDX_W-1:0]                  end_slot,
     input logic                                     walk_start,
-    input logic [        WAYS-1:0]                  walk_locked,
-    input logic                                     buffer_load,
+    input logic                                     buffer_valid_q,
     input logic [         SET_W:0]                  walk_set_q,
     input logic [       SET_W-1:0]                  buffer_set_q,
     input logic [ SFILT_WAY_W-1:0]                  buffer_way_q,
@@ -485,10 +484,50 @@ module lam_sfilt_chk
   assert property (walk_start |-> valid_q[buffer_set_q][buffer_way_q]
       && !pinned_q[buffer_set_q][buffer_way_q] && !recalling_q[buffer_set_q][buffer_way_q]);
 
-  // A locked line of the extent holds the walk at its set until it frees.
-  walk_waits_for_lock_a :
-  assert property (row_walk_q && (walk_locked != '0) && !buffer_load
-      |=> walk_set_q == {1'b0, $past(row_set_q)});
+  // SETS NOT YET FULLY READ
+  // A set is unread from the start of the walk until a walk row of it finds
+  // no way of the extent that is locked or has a removed host. The walk
+  // must never pass an unread set other than the one whose row is in
+  // flight, and it may end only once no set is unread.
+  logic [SETS-1:0] walk_unread_q;
+  logic [WAYS-1:0] walk_row_open;
+  logic [SET_W:0] walk_lowest_unread;
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      walk_row_open[way] = row_valid[way] && !row_recalling[way]
+          && (row_view[way].tag[TAG_BITS-1-:EXTENT_W] == xtbl_sfilt_walk_extent)
+          && (row_pinned[way] || ((row_view[way].holders & xtbl_sfilt_walk_hosts) != '0));
+    end
+    walk_lowest_unread = (SET_W + 1)'(SETS);
+    for (int set = SETS - 1; set >= 0; set--) begin
+      if (walk_unread_q[set] && !(row_walk_q && (row_set_q == SET_W'(set)))) begin
+        walk_lowest_unread = (SET_W + 1)'(set);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_unread_q <= '1;
+    end else if (!xtbl_sfilt_walk_valid) begin
+      walk_unread_q <= '1;
+    end else if (row_walk_q) begin
+      walk_unread_q[row_set_q] <= (walk_row_open != '0);
+    end
+  end
+
+  walk_rewind_a :
+  assert property (row_walk_q && (walk_row_open != '0) |=> walk_set_q <= {1'b0, $past(row_set_q)});
+
+  walk_keeps_unread_sets_a :
+  assert property (sfilt_intake_walk_hold |-> walk_set_q <= walk_lowest_unread);
+
+  walk_buffer_set_unread_a :
+  assert property (buffer_valid_q |-> walk_set_q <= {1'b0, buffer_set_q});
+
+  walk_done_every_set_read_a :
+  assert property (sfilt_xtbl_walk_done |-> walk_unread_q == '0);
 
   // KNOWN CONTROL
   control_known_a :
@@ -561,8 +600,7 @@ bind lam_sfilt lam_sfilt_chk #(
     .end_valid                    (end_valid),
     .end_slot                     (end_slot),
     .walk_start                   (walk_start),
-    .walk_locked                  (walk_locked),
-    .buffer_load                  (buffer_load),
+    .buffer_valid_q               (buffer_valid_q),
     .walk_set_q                   (walk_set_q),
     .buffer_set_q                 (buffer_set_q),
     .buffer_way_q                 (buffer_way_q),

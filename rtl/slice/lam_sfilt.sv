@@ -412,19 +412,25 @@ module lam_sfilt
 
   // WALK ROW
   // The first way of the row whose line is in the extent and whose mask has
-  // a removed host goes to the buffer, and the walk reads that set again
-  // after the buffer has started its recall. A row that finds the buffer
-  // full is dropped, as its set comes after the buffer's.
+  // a removed host goes to the buffer. A row that finds the buffer full is
+  // dropped.
   //
   // A line of the extent can still be locked after the drain (a WRITE miss
   // waiting for its write response, a miss waiting for its poison rewrite),
   // and its mask then lives in the lock entry. The walk reads such a set
   // again until the entry has freed and written the mask back.
+  //
+  // A row with a match or a locked line sends the walk back to its set, or
+  // keeps walk_set_q where it is if that is lower. The next set is read
+  // while a row is in flight, so the row before may already have rewound,
+  // and the walk must not pass that set. The buffer's set is then never
+  // passed either, so a dropped buffer is read again.
   logic [WAYS-1:0] walk_match;
   logic [WAYS-1:0] walk_locked;
   logic [SFILT_WAY_W-1:0] walk_way;
   logic buffer_load;
-  logic walk_again;
+  logic walk_rewind;
+  logic [SET_W:0] walk_rewind_set;
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
@@ -438,7 +444,8 @@ module lam_sfilt
 
   assign walk_way = first_way(walk_match);
   assign buffer_load = row_walk_q && !buffer_valid_q && (walk_match != '0);
-  assign walk_again = row_walk_q && !buffer_load && (walk_locked != '0);
+  assign walk_rewind = row_walk_q && ((walk_match | walk_locked) != '0);
+  assign walk_rewind_set = ({1'b0, row_set_q} < walk_set_q) ? {1'b0, row_set_q} : walk_set_q;
 
   // WALK RECALL
   // Any change to the buffer's set drops the buffer, and the set is read
@@ -656,8 +663,8 @@ module lam_sfilt
       walk_state_q <= walk_state_next;
       if (walk_state_q == WALK_IDLE) begin
         walk_set_q <= '0;
-      end else if (buffer_load || walk_again) begin
-        walk_set_q <= {1'b0, row_set_q};
+      end else if (walk_rewind) begin
+        walk_set_q <= walk_rewind_set;
       end else if (walk_read) begin
         walk_set_q <= walk_set_q + 1'b1;
       end
