@@ -774,25 +774,54 @@ endclass
 
 // An extent write removes hosts that hold copies of its lines, under
 // traffic. The copies checker requires them to be gone when the write
-// completes.
+// completes. Each slice has three lines of the extent in each of four
+// adjacent filter sets, and WRITE misses with slow write responses keep one
+// more line of sets 501 and 503 locked through the walk. Traffic on the
+// extent's lines comes first, then every copy is taken again, and traffic
+// on other lines runs through the write. Host 4 keeps its copies, so the
+// write must send it no recall BI.
 class bi_extent_revoke_test extends lam_bi_test;
   virtual task run();
     line_t lines[$];
+    line_t locked[$];
     line_t busy[$];
-    int unsigned slot;
+    longint unsigned from;
+    longint unsigned done;
     begin_bi_test();
     open_extents(1, 2);
-    for (int i = 0; i < 24; i++) lines.push_back(filter_line(i % 2, 500 + i, 1));
+    for (int i = 0; i < 24; i++) lines.push_back(filter_line(i % 2, 500 + i / 6, 1));
+    for (int i = 0; i < 4; i++) locked.push_back(filter_line(i % 2, 501 + 2 * (i / 2), 1));
     for (int i = 0; i < 16; i++) busy.push_back(filter_line(i % 2, 540 + i, 2));
+    share_all(5, locked);
+    share_all(2, lines);
+    share_all(3, lines);
+    share_all(4, lines);
+    cache_habits(8'hFF, 1, 1, 20);
+    shared_traffic(lines, 60, 8'hE3);
+    wait_quiet();
+
+    cache_habits(8'hFF, 0, 0, 0);
     share_all(2, lines);
     share_all(3, lines);
     share_all(4, lines);
     cache_habits(8'hFF, 1, 1, 20);
     shared_traffic(busy, 300, 8'hFF);
-    shared_traffic(lines, 60, 8'hE3);
-    wait_cycles(300);
+    wait_cycles(100);
+    foreach (locked[i]) begin
+      env.mem.write_extra_lines[locked[i]] = 1500;
+      send(6, write_req(locked[i], random_data()));
+    end
+    foreach (locked[i]) wait_count(locked[i], "aw", 1);
 
+    from = now();
     env.set_extent(1, 8'hF3, 1'b1);  // hosts 2 and 3 removed
+    done = now();
+    foreach (env.hosts[4].bis_seen[i]) begin
+      longint unsigned seen = env.hosts[4].bi_cycles[i] - cycle_offset;
+      check(!(env.hosts[4].bis_seen[i].id.recall && seen >= from && seen <= done),
+            $sformatf("host 4 got a recall BI for line 0x%0h at %0d, while hosts 2 and 3 left extent 1",
+                      env.hosts[4].bis_seen[i].line, seen));
+    end
     foreach (lines[i]) begin
       check(!env.hosts[2].holds(lines[i]), $sformatf("host 2 holds line 0x%0h after it left extent 1", lines[i]));
       check(!env.hosts[3].holds(lines[i]), $sformatf("host 3 holds line 0x%0h after it left extent 1", lines[i]));
@@ -808,6 +837,8 @@ class bi_extent_revoke_test extends lam_bi_test;
     foreach (lines[i]) check(!env.hosts[4].holds(lines[i]), $sformatf("host 4 holds line 0x%0h after every host left extent 1", lines[i]));
     env.set_extent(1, 8'hFF, 1'b1);
     cache_habits(8'hFF, 0, 0, 0);
+    env.mem.write_extra_lines.delete();
+    foreach (locked[i]) lines.push_back(locked[i]);
     write_all(lines);
   endtask
 endclass
@@ -1126,7 +1157,7 @@ class bi_corner_cases_test extends lam_bi_test;
     begin
       line_t lines[$];
       open_extents(1);
-      for (int i = 0; i < 16; i++) lines.push_back(filter_line(i % 2, 860 + i, 1));
+      for (int i = 0; i < 16; i++) lines.push_back(filter_line(i % 2, 860 + i / 4, 1));
       share_round(lines, 8'hFF);
       weight_error = 2;
       shared_traffic(lines, 100, 8'hFF);
