@@ -10,7 +10,7 @@ module tb_sfilt;
   localparam int unsigned WAYS = SFILT_WAYS;
   localparam int unsigned SET_W = $clog2(SETS);
   localparam int unsigned TAG_BITS = LINE_ADDR_W - 1 - SET_W;
-  localparam int unsigned POOL_SETS = 3;
+  localparam int unsigned POOL_SETS = 4;
   localparam int unsigned POOL_TAGS = 12;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam logic [EXTENT_W-1:0] FIRST_EXTENT = 13'h0a5;
@@ -51,6 +51,7 @@ module tb_sfilt;
     logic [LINE_ADDR_W-1:0] line;
     int unsigned            lock;
     logic [WAYS-1:0]        candidate;
+    logic [WAYS-1:0]        pool;
     logic                   slots_full;
     logic                   room;
     logic [NUM_HOSTS-1:0]   unresp;
@@ -165,7 +166,8 @@ module tb_sfilt;
   int unsigned lookup_percent = 70;
   int unsigned release_percent = 25;
   int unsigned long_recall_percent = 5;
-  int unsigned walks_wanted = 6;
+  int unsigned walks_wanted = 24;
+  int unsigned walk_release_percent = 3;
 
   int unsigned counts[string];
 
@@ -184,6 +186,9 @@ module tb_sfilt;
   logic walking;
   logic ending;
   int unsigned walks_done = 0;
+  logic [LINE_ADDR_W-1:0] sweep[$];  // looked up after a walk, with no allocation
+  logic lookup_sweep;
+  logic l2_sweep;
 
   function automatic logic [SET_W-1:0] set_of(logic [LINE_ADDR_W-1:0] line);
     return line[SET_W:1];
@@ -204,7 +209,7 @@ module tb_sfilt;
     tag = '0;
     tag[TAG_BITS-1-:EXTENT_W] = FIRST_EXTENT + EXTENT_W'(tag_index % 2);
     tag[7:0] = 8'(tag_index);
-    set = SET_W'(3 + 13 * set_index);
+    set = SET_W'(3 + set_index + 10 * (set_index / 3));
     return {tag, set, 1'b0};
   endfunction
 
@@ -315,8 +320,11 @@ module tb_sfilt;
       fail($sformatf("victim way %0d is pinned or Recalling", way));
       return;
     end
+    if (!reserve_check.pool[way]) begin
+      fail($sformatf("victim way %0d chosen over a candidate whose write queue has room", way));
+    end
     for (int other = 0; other < WAYS; other++) begin
-      if (reserve_check.candidate[other] && !m_valid[set][other] && m_valid[set][way]) begin
+      if (reserve_check.pool[other] && !m_valid[set][other] && m_valid[set][way]) begin
         fail("valid victim chosen over an invalid way");
       end
     end
@@ -445,7 +453,7 @@ module tb_sfilt;
           ));
     end
     counts[expect_hit?"lookup hit" : (expect_recalling?"lookup recalling" : "lookup miss")]++;
-    if (entries.exists(l2_line) || ending) begin
+    if (entries.exists(l2_line) || ending || l2_sweep) begin
       return;
     end
 
@@ -488,6 +496,12 @@ module tb_sfilt;
           reserve_check.candidate[way] = !m_pinned[set][way] && !m_recalling[set][way]
               && !(released_now && (released_set == set) && (released_way == way))
               && !(ended_now && (ended_set == set) && (ended_way == way));
+        end
+        // The victim comes from the candidates whose write queue has room,
+        // and from every candidate only when none has room.
+        reserve_check.pool = reserve_check.candidate & dut.room;
+        if (reserve_check.pool == '0) begin
+          reserve_check.pool = reserve_check.candidate;
         end
       end
     end
@@ -565,32 +579,54 @@ module tb_sfilt;
                       });
   endtask
 
-  // The removed hosts leave every line of the extent once the walk is done.
+  // The removed hosts leave every line of the extent once the walk is done,
+  // and every line of the extent is then looked up before other traffic.
   task automatic model_walk_done();
     for (int set_index = 0; set_index < POOL_SETS; set_index++) begin
       logic [SET_W-1:0] set;
       set = set_of(pool_line(set_index, 0));
       for (int way = 0; way < WAYS; way++) begin
         if (m_valid[set][way] && (extent_of_tag(m_tag[set][way]) == xtbl_sfilt_walk_extent)) begin
+          if (m_pinned[set][way]) begin
+            fail($sformatf("walk done while line %h of the extent is locked",
+                           {m_tag[set][way], set, 1'b0}));
+          end
           m_holders[set][way] &= ~xtbl_sfilt_walk_hosts;
           m_valid[set][way] = (m_holders[set][way] != '0);
+        end
+      end
+      for (int tag_index = 0; tag_index < POOL_TAGS; tag_index++) begin
+        if (extent_of_tag(tag_of(pool_line(set_index, tag_index))) == xtbl_sfilt_walk_extent) begin
+          sweep.push_back(pool_line(set_index, tag_index));
         end
       end
     end
   endtask
 
-  function automatic logic extent_locked(logic [EXTENT_W-1:0] extent);
+  // A walk starts with lines of its extent locked, but not while a
+  // reservation of a line of the extent waits, as the drain of the engine
+  // completes such a request first.
+  function automatic logic extent_waiting(logic [EXTENT_W-1:0] extent);
     foreach (entries[line]) begin
-      if (extent_of_tag(tag_of(line)) == extent) begin
+      if ((entries[line].kind == ENTRY_WAIT) && (extent_of_tag(tag_of(line)) == extent)) begin
         return 1'b1;
       end
     end
     return reserve_check.valid && (extent_of_tag(tag_of(reserve_check.line)) == extent);
   endfunction
 
+  function automatic int unsigned extent_locks(logic [EXTENT_W-1:0] extent);
+    int unsigned count = 0;
+    foreach (entries[line]) begin
+      count += int'(extent_of_tag(tag_of(line)) == extent);
+    end
+    return count;
+  endfunction
+
   // DRIVER
   task automatic drive_inputs();
     intake_sfilt_lookup_valid = 1'b0;
+    lookup_sweep = 1'b0;
     lock_sfilt_release_valid = 1'b0;
     bi_sfilt_recall_done_valid = 1'b0;
     bi_sfilt_recall_ready = ($urandom_range(99) < 85);
@@ -622,15 +658,23 @@ module tb_sfilt;
     end
     // A lookup presented before the drain began can still allocate a line of
     // the extent, so the drain lasts a few cycles at least.
-    if (draining && (cycle > drain_since + 3) && !extent_locked(xtbl_sfilt_walk_extent)) begin
+    if (draining && (cycle > drain_since + 3) && !extent_waiting(xtbl_sfilt_walk_extent)) begin
       draining = 1'b0;
       walking = 1'b1;
       xtbl_sfilt_walk_valid = 1'b1;
       counts["walk"]++;
+      if (extent_locks(xtbl_sfilt_walk_extent) > 0) begin
+        counts["walk with lines of the extent locked"]++;
+      end
     end
 
-    // lookup
-    if (!walking && !sfilt_intake_walk_hold && ($urandom_range(99) < lookup_percent)) begin
+    // lookup, first of the lines swept after a walk
+    if (!walking && !sfilt_intake_walk_hold && (sweep.size() > 0)) begin
+      intake_sfilt_lookup_valid = 1'b1;
+      intake_sfilt_lookup_line  = sweep.pop_front();
+      lookup_sweep = 1'b1;
+      counts["sweep lookup"]++;
+    end else if (!walking && !sfilt_intake_walk_hold && ($urandom_range(99) < lookup_percent)) begin
       logic [LINE_ADDR_W-1:0] line;
       line = random_line();
       if (!(draining && (extent_of_tag(tag_of(line)) == xtbl_sfilt_walk_extent))) begin
@@ -640,7 +684,7 @@ module tb_sfilt;
     end
 
     // release of a lock entry, or now and then of a way that no entry pins
-    if ($urandom_range(99) < release_percent) begin
+    if ($urandom_range(99) < (walking ? walk_release_percent : release_percent)) begin
       logic [LINE_ADDR_W-1:0] chosen[$];
       foreach (entries[line]) begin
         if ((entries[line].kind == ENTRY_HIT) && (entries[line].since + 2 < cycle)) begin
@@ -689,6 +733,7 @@ module tb_sfilt;
     end
     l2_valid <= rst_n && intake_sfilt_lookup_valid;
     l2_line  <= intake_sfilt_lookup_line;
+    l2_sweep <= lookup_sweep;
     #1;
     intake_sfilt_pin_valid = 1'b0;
     intake_sfilt_reserve_valid = 1'b0;
@@ -705,6 +750,12 @@ module tb_sfilt;
       model_recall_end();
       model_lookup();
       model_recall_offer();
+      if (dut.row_walk_q && dut.buffer_valid_q && (dut.walk_locked != '0)) begin
+        counts["walk row locked behind a full buffer"]++;
+      end
+      if (dut.buffer_drop) begin
+        counts["walk buffer dropped"]++;
+      end
       if (walking && sfilt_xtbl_walk_done) begin
         model_walk_done();
         xtbl_sfilt_walk_valid = 1'b0;
@@ -738,6 +789,8 @@ module tb_sfilt;
     draining = 1'b0;
     walking = 1'b0;
     ending = 1'b0;
+    lookup_sweep = 1'b0;
+    l2_sweep = 1'b0;
     for (int set = 0; set < SETS; set++) begin
       for (int way = 0; way < WAYS; way++) begin
         m_valid[set][way] = 1'b0;
@@ -797,7 +850,8 @@ module tb_sfilt;
       $display("sfilt: %0d %s", counts[name], name);
     end
     if (counts["reservation with recall"] == 0 || counts["walk recall"] == 0
-        || counts["reservation refused"] == 0 || counts["lookup recalling"] == 0) begin
+        || counts["reservation refused"] == 0 || counts["lookup recalling"] == 0
+        || counts["walk row locked behind a full buffer"] == 0) begin
       fail("a case of the filter was never reached");
     end
     $display("sfilt: %0d checks, %0d errors", checks, errors);
