@@ -131,8 +131,17 @@ DV_FULL = $(or $(filter 1,$(FULL)),$(filter-out all,$(BUILD)))
 DV_BUILD_TESTS = $(if $(call DV_FULL,$(1)),$(DV_TESTS),$(DV_BUILD_TESTS_$(1)))
 DV_UNLISTED = $(strip $(foreach b,$(DV_BUILDS),$(if $(call DV_BUILD_TESTS,$(b)),,$(b))))
 DV_BUILD_STARTS = $(addsuffix .random_start,$(if $(call DV_FULL,$(1)),$(DV_RANDOM_START),$(DV_BUILD_STARTS_$(1))))
-DV_RUNS = $(DV_OUT)/$(firstword $(DV_BUILDS))/model_fp.result \
+DV_RUNS = $(DV_OUT)/$(firstword $(DV_BUILDS))/model_fp.result $(DV_UNIT_RESULTS) \
   $(foreach b,$(DV_BUILDS),$(patsubst %,$(DV_OUT)/$(b)/%.result,$(call DV_BUILD_TESTS,$(b)) $(call DV_BUILD_STARTS,$(b))))
+
+# UNIT TESTBENCHES
+# The snoop filter's and the BI tracker's own testbenches do not depend on a
+# build option. They run once, with the default build's runs, whether alone
+# or under BUILD=all, and each counts as one run.
+include dv/sfilt/sfilt.mk
+include dv/bitrk/bitrk.mk
+DV_UNITS := sfilt_unit bitrk_unit
+DV_UNIT_RESULTS = $(if $(filter default,$(DV_BUILDS)),$(patsubst %,$(DV_OUT)/default/%.result,$(DV_UNITS)))
 
 .PHONY: dv-test dv-runs
 
@@ -186,6 +195,22 @@ $(DV_OUT)/%.result:
 	else \
 	  echo "FAIL $$(($$(date +%s) - begin))" > $@; \
 	fi
+
+# The filter testbench at the seed of the run, with 512 and with 64 sets.
+$(DV_OUT)/%/sfilt_unit.result:
+	@mkdir -p $(dir $@)
+	@begin=$$(date +%s); \
+	if timeout $(DV_TIMEOUT) $(MAKE) --no-print-directory sfilt-test SEED=$(SEED) SFILT_OUT=$(dir $@)sfilt \
+	     > $(dir $@)sfilt_unit.log 2>&1; then \
+	  echo "PASS $$(($$(date +%s) - begin))" > $@; else echo "FAIL $$(($$(date +%s) - begin))" > $@; fi
+
+# The tracker testbench at the seed of the run and the two after it.
+$(DV_OUT)/%/bitrk_unit.result:
+	@mkdir -p $(dir $@)
+	@begin=$$(date +%s); \
+	if timeout $(DV_TIMEOUT) $(MAKE) --no-print-directory bitrk-test BITRK_OUT=$(dir $@)bitrk \
+	     BITRK_SEEDS="$(SEED) $$(($(SEED) + 1)) $$(($(SEED) + 2))" > $(dir $@)bitrk_unit.log 2>&1; then \
+	  echo "PASS $$(($$(date +%s) - begin))" > $@; else echo "FAIL $$(($$(date +%s) - begin))" > $@; fi
 
 # The model's arithmetic against the operand tables.
 $(DV_OUT)/%/model_fp.result:
