@@ -1,6 +1,9 @@
 # BI TRACKER UNIT TEST
 # The tracker testbench runs its phases once for each seed in BITRK_SEEDS,
 # one log per seed.
+
+# dv/tests.mk includes this file, so a second -f of it is skipped.
+ifndef BITRK_DIR
 BITRK_DIR := dv/bitrk
 BITRK_OUT ?= $(or $(BUILD_DIR),build)/bitrk
 BITRK_SEEDS ?= 1 2 3
@@ -20,3 +23,4 @@ bitrk-test: sim-check
 	    tail -n 20 $$log; echo "bitrk-test: seed $$seed failed (log $$log)" >&2; exit 1; \
 	  fi; \
 	done
+endif

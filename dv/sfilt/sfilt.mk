@@ -2,6 +2,9 @@
 # The filter testbench runs random lookups, pins, reservations, releases,
 # recalls and extent walks against its own model, once with the full 512
 # sets and once with the 64 sets of the layout build.
+
+# dv/tests.mk includes this file, so a second -f of it is skipped.
+ifndef SFILT_DIR
 SFILT_DIR := dv/sfilt
 SFILT_OUT ?= $(or $(BUILD_DIR),build)/sfilt
 SFILT_SEED ?= $(or $(SEED),1)
@@ -23,3 +26,4 @@ sfilt-test: sim-check
 	    tail -n 30 $$log; echo "sfilt-test: $$sets sets failed (log $$log)" >&2; exit 1; \
 	  fi; \
 	done
+endif
