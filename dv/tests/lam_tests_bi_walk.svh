@@ -1,9 +1,9 @@
 // EXTENT WALK ACROSS ADJACENT SETS
 
 // Host 2 leaves extent 1 while a line of the extent is locked in a set next
-// to lines that host 2 holds. The walk reads the set after a row in the
-// cycle that row comes back, so each case puts the lock and the recalls in
-// adjacent sets:
+// to lines that host 2 holds. The walk issues the read of the next set in
+// the cycle in which a row comes back, so each case puts the lock and the
+// recalls in adjacent sets:
 // - two lines in set k, the lock in set k + 1
 // - two lines in set k, the lock and a third line in set k + 1, whose row
 //   finds the walk buffer full
