@@ -1178,6 +1178,17 @@ still waits for its recall is in no way yet, and the walk does not wait for
 it. That case relies on the drain to have completed the request, which no
 test or proof checks.
 
+The read of the next set is issued in the cycle in which a row comes back,
+so the next row is already on its way when a row is examined. A row that
+has a match (loaded, or dropped because the buffer is full) or a locked
+line of the extent sends the walk back to its own set, but never above the
+set that the walk already holds. The walk therefore always returns to the
+lowest set not yet fully read, and a row that follows a buffer load cannot
+move it past the buffer's set. The buffer is dropped when anything changes
+its set (a release, a recall end, a pin or a reservation there), and that
+set is then read again. The rule costs one compare of two set flops, which
+is off the row-view path.
+
 Reset and build option
 ~~~~~~~~~~~~~~~~~~~~~~
 

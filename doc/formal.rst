@@ -894,11 +894,15 @@ states each of them as one named assertion on the unit's own state, and
      - An offered recall is of a busy slot that the tracker has neither
        taken nor reported, with the victim's line and a nonempty host mask.
      - ``recall_offer_busy_a``
-   * - Walk waits at a lock (``walk_waits_for_lock_a``)
-     - A walk row that finds a valid, pinned way of the extent that is not
-       Recalling, and loads nothing into the buffer, is followed by a read
-       of the same set.
-     - ``walk_waits_for_lock_a``
+   * - Walk keeps unread sets (``walk_keeps_unread_a``)
+     - A set is unread from the start of a walk until a walk row of it finds
+       no way of the extent that is valid, not Recalling, and either pinned
+       or with a removed host. While the walk reads, the next set it will
+       read is never above an unread set, other than the set whose row is in
+       flight, and the walk leaves its reading state only when no set is
+       unread.
+     - ``walk_keeps_unread_sets_a``, ``walk_rewind_a``,
+       ``walk_buffer_set_unread_a``, ``walk_done_every_set_read_a``
 
 The checker's ``line_in_one_way_a`` looks at the sets written in the cycle
 before, up to three. A way turns valid or changes its line only by a write,
@@ -907,16 +911,26 @@ sets. Its ``pinned_way_kept_a`` remembers the pinned ways that no release
 ends in a cycle and checks them in the next, and checks the line a release
 writes against the checker's copy of the way RAMs.
 
-The Makefile does not include the unit test targets, so the filter
-testbench is run as ``make -f Makefile -f dv/sfilt/sfilt.mk sfilt-test``.
-It passed (seed 1) at 512 and at 64 sets with the two new assertions bound, and neither log holds an assertion failure. A copy of the
-checker with both assertions inverted, run at 64 sets for 2,000 cycles,
-failed each of them within the first 100 cycles. The simulator then exited
-with an error and ``sfilt-test`` reported the run failed, so the target
-does catch a failing assertion. With both assertions bound, ``smoke``,
-``set_pressure`` and the 22 tests of the BI list in ``dv/tests.mk``, from
-``bi_checker`` to ``bi_corner_cases``, passed on the default build with
-seed 1, and no log holds an assertion failure.
+The filter testbench is run with ``make sfilt-test``, and ``make test``
+runs it as ``sfilt_unit``. When the two assertions above were added it was
+run as ``make -f Makefile -f dv/sfilt/sfilt.mk sfilt-test``, and it passed
+(seed 1) at 512 and at 64 sets with both bound, and neither log holds an
+assertion failure. A copy of the checker with both assertions inverted, run
+at 64 sets for 2,000 cycles, failed each of them within the first 100
+cycles. The simulator then exited with an error and ``sfilt-test`` reported
+the run failed, so the target does catch a failing assertion. With both
+assertions bound, ``smoke``, ``set_pressure`` and the 22 tests of the BI
+list in ``dv/tests.mk``, from ``bi_checker`` to ``bi_corner_cases``, passed
+on the default build with seed 1, and no log holds an assertion failure.
+
+The testbench's walks cover three adjacent sets and one set apart, may
+start while lines of the extent are locked, and are followed by a lookup of
+every line of the extent. We ran it with a copy of the unit and the checker
+that still had the old walk rewind (see below), kept out of the repository.
+It failed at seeds 1 to 12 at both sizes, most often on a lookup that found
+a removed host still recorded. The current checker with that copy of the
+unit fails ``walk_keeps_unread_sets_a``. On the current RTL the testbench
+passed at seeds 1 to 20 at both sizes, in about 5 s for both.
 
 For the induction step the harness also asserts that the unit's valid,
 pinned and Recalling bits, slot records, send bits and done bits equal the
@@ -940,6 +954,17 @@ the task passed. The three named properties were then added, and the task
 passed again with no new induction assertion. Both runs were made on the
 unit with the walk's hold at a set with a locked line of the extent.
 
+The walk property took the place of one that stated the old rewind: a walk
+row that found a locked line and loaded nothing was followed by a read of
+its own set. That rewind could move the walk past a set that a row before
+it had sent the walk back to, when the buffer was full, so a second line of
+that set was never read. We ran a bounded check of the harness to depth 10
+(smtbmc with Yices, ``INDUCTION=0``) on a copy of the unit with the old
+rewind, kept out of the repository. It failed ``walk_keeps_unread_a`` at
+step 6 after 33 s. On the current RTL both tasks passed. The ``prove``
+task took 842 s (485 s of processor time) and the ``cover`` task 119 s
+(117 s of processor time), on the shared machine.
+
 The ``prove`` task closes by induction over one step (smtbmc with
 Bitwuzla). Its base case checks the cycle after reset, and the step holds
 from any state that meets every assertion, so the properties hold at every
@@ -953,12 +978,14 @@ the end of a reservation's recall and of a walk's recall, a lookup of a
 Recalling line, a hit in the cycle after a reservation was taken, a release
 and a recall end in one cycle, two writes in one way's queue, a reservation
 refused with every way pinned or Recalling, a reservation taken at once
-while all eight ways of set 0 are valid, a walk row held at a pinned way of
-the extent, and a reservation in a set with a way that stays pinned.
+while all eight ways of set 0 are valid, a walk row that must be read
+again while the walk holds a lower set, the same with the walk buffer full,
+a walk that is done, and a reservation in a set with a way that stays
+pinned.
 
-The two tasks take about 940 s of processor time together, well over what
-CI allows, so they stay in ``FORMAL_FULL_TASKS`` and run with ``make formal
-FULL=1``.
+The two tasks took 602 s of processor time together in the run above, and
+about 940 s in earlier runs, more than CI allows, so they stay in
+``FORMAL_FULL_TASKS`` and run with ``make formal FULL=1``.
 
 Not proved here:
 
@@ -967,8 +994,11 @@ Not proved here:
   bound of three is proved, but the case that meets it is not reached.
 * The walk's end: that every line of the extent with a removed host is
   recalled, that the walk leaves a held set once the entry frees, and that
-  it reports done only after its recalls end. Only the walk's hold at one
-  row is proved.
+  it reports done only after its recalls end. The proof shows that the walk
+  leaves its reading state only after the last read of every set found no
+  line of the extent to recall or wait for. Lookups are free during the
+  walk here, so a line added to a set after its read is not covered, and
+  the slot wait that follows the reading state is not checked.
 * That every locked line of the extent sits in a pinned way when the walk
   reads its set. A line whose reservation still waits for its recall holds
   no way yet, and the walk does not wait for it. This rests on the drain,
