@@ -410,6 +410,10 @@ module lam_lock_formal
         assume (owner_class_q[holder_lock] == (holder_add ? CL_READ_S : CL_EVICT));
       end
       assume (!(reserve_done_now && reserve_wait_now));
+      // The row view already clears Recalling for a slot that ends now.
+      if (lookup_recalling && recall_end_valid) begin
+        assume (recall_end_slot != lookup_recall_slot);
+      end
       if (reserve_end_valid) begin
         assume (dut.reserve_q[reserve_end_lock]);
       end
@@ -523,11 +527,16 @@ module lam_lock_formal
   // HOLDER PROPERTIES
   // An owner that changes the line is granted only while its entry has no
   // live holder, no host added in that cycle, no BI wait and no recall
-  // wait. None of these appears while it owns. A BI request names exactly
-  // the live holders of an entry whose next owner changes the line.
-  function automatic logic clear_to_change(logic [ENTRY_W-1:0] lock);
-    return ((dut.holders_q[lock] & ~unresp) == '0) && !dut.bi_q[lock] && !dut.recall_q[lock]
-        && !(holder_valid && holder_add && (holder_lock == lock));
+  // wait. The host of an EVICT that hands over at D0 leaves in that cycle
+  // and does not count. None of these appears while it owns. A BI request
+  // names exactly the live holders of an entry whose next owner changes the
+  // line.
+  function automatic logic clear_to_change(logic [ENTRY_W-1:0] lock, logic at_final);
+    logic [NUM_HOSTS-1:0] leaving;
+    leaving = (at_final && holder_valid && !holder_add && (holder_lock == lock))
+        ? (NUM_HOSTS'(1) << holder_host) : '0;
+    return ((dut.holders_q[lock] & ~unresp & ~leaving) == '0) && !dut.bi_q[lock]
+        && !dut.recall_q[lock] && !(holder_valid && holder_add && (holder_lock == lock));
   endfunction
 
   logic [ENTRY_W-1:0] bi_lock;
@@ -539,11 +548,11 @@ module lam_lock_formal
   always_comb begin
     if (LAM_BI && rst_n) begin
       if (fresh_grant && changes_class(fresh_kind_q.cls)) begin
-        assert (clear_to_change(fresh_lock_q));
+        assert (clear_to_change(fresh_lock_q, 1'b0));
       end
       for (int port = 0; port < 2; port++) begin
         if (grant[port] && changes_class(route[port].kind.cls)) begin
-          assert (clear_to_change(served_lock[port]));
+          assert (clear_to_change(served_lock[port], port == 0));
         end
       end
 
@@ -563,6 +572,90 @@ module lam_lock_formal
         assert (lock_bi_req_hosts == (dut.holders_q[bi_lock] & ~unresp));
         assert (lock_bi_req_hosts != '0);
         assert (lock_bi_req_line == LINE_ADDR_W'(entry_line_q[bi_lock]));
+      end
+    end
+  end
+
+  // PROGRESS OF WAITING ENTRIES
+  // A parked entry whose next owner changes the line, with live holders and
+  // no BI or recall wait, is taken by the tracker within ENTRIES - 1 cycles
+  // in which the tracker is ready and takes another entry. The cycle after
+  // its BIs are done its wait has ended, and a parked entry whose wait has
+  // ended goes back to the release queue within ENTRIES - 1 cycles. Each count restarts
+  // when the entry stops asking. The counts are tied to the round-robin
+  // pointers below, so the bound holds by induction.
+  if (LAM_BI) begin : gen_progress
+    localparam int unsigned DIST_W = $clog2(ENTRIES + 1);
+
+    logic [ENTRIES-1:0] ask;
+    logic [ENTRIES-1:0] asked;
+    logic [ENTRIES-1:0] wake;
+    logic [ENTRIES-1:0] woken;
+    logic [ENTRIES-1:0][WAIT_W-1:0] ask_wait_q;
+    logic [ENTRIES-1:0][WAIT_W-1:0] wake_wait_q;
+    logic [ENTRIES-1:0] done_q;  // BIs reported done in the cycle before
+
+    always_comb begin
+      for (int lock = 0; lock < ENTRIES; lock++) begin
+        ask[lock] = dut.park_q[lock] && !dut.bi_q[lock] && !dut.recall_q[lock]
+            && changes_class(dut.next_q[lock].kind.cls) && ((dut.holders_q[lock] & ~unresp) != '0);
+        asked[lock] = lock_bi_req_valid && bi_ready && (lock_bi_req_lock == LOCK_IDX_W'(lock));
+        wake[lock] = dut.park_q[lock] && !dut.next_wait[lock];
+        woken[lock] = dut.release_push[2] && (dut.release_push_lock[2] == LOCK_IDX_W'(lock));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int lock = 0; lock < ENTRIES; lock++) begin
+        done_q[lock] <= rst_n && bi_done_valid && (bi_done_lock == ENTRY_W'(lock));
+        if (!rst_n || !ask[lock] || asked[lock]) begin
+          ask_wait_q[lock] <= '0;
+        end else if (bi_ready) begin
+          ask_wait_q[lock] <= ask_wait_q[lock] + 1'b1;
+        end
+        if (!rst_n || !wake[lock] || woken[lock]) begin
+          wake_wait_q[lock] <= '0;
+        end else begin
+          wake_wait_q[lock] <= wake_wait_q[lock] + 1'b1;
+        end
+      end
+    end
+
+    // Requesters that a round-robin arbiter can still serve before
+    // requester i: those after its last grant and up to i, in turn. Its
+    // mask holds the requesters above the last grant, or none after reset
+    // or a grant of the top one.
+    function automatic logic [DIST_W-1:0] turns_to(logic [ENTRIES-1:0] above, int requester);
+      int last;
+      last = ENTRIES - 1;
+      for (int bit_index = ENTRIES - 1; bit_index >= 0; bit_index--) begin
+        if (above[bit_index]) begin
+          last = bit_index - 1;
+        end
+      end
+      return DIST_W'((requester - last + ENTRIES) % ENTRIES == 0 ? ENTRIES
+                     : (requester - last + ENTRIES) % ENTRIES);
+    endfunction
+
+    function automatic logic thermometer(logic [ENTRIES-1:0] above);
+      return (above == '0) || ((above | (above - 1'b1)) == '1);
+    endfunction
+
+    always_comb begin
+      if (rst_n) begin
+        assert (thermometer(dut.gen_holders.bi_arb.above_grant_q));
+        assert (thermometer(dut.gen_holders.wake_arb.above_grant_q));
+        for (int lock = 0; lock < ENTRIES; lock++) begin
+          assert (!(done_q[lock] && dut.park_q[lock]) || wake[lock]);
+          assert (ask_wait_q[lock] <= WAIT_W'(ENTRIES - 1));
+          assert (wake_wait_q[lock] <= WAIT_W'(ENTRIES - 1));
+          assert (32'(ask_wait_q[lock]) + 32'(turns_to(dut.gen_holders.bi_arb.above_grant_q, lock))
+                  <= ENTRIES);
+          assert (32'(wake_wait_q[lock]) + 32'(turns_to(dut.gen_holders.wake_arb.above_grant_q, lock))
+                  <= ENTRIES);
+        end
+        cover (ask_wait_q[0] == WAIT_W'(ENTRIES - 1));
+        cover (wake_wait_q[0] == WAIT_W'(1));
       end
     end
   end
@@ -610,6 +703,8 @@ module lam_lock_formal
                && (holder_lock == issue_final_lock));
         cover (fresh_grant && changes_class(fresh_kind_q.cls)
                && (dut.holders_q[fresh_lock_q] != '0));
+        cover (dut.unpin_go && free);
+        cover (dut.append_fresh && lookup_hit);
       end
     end
   end
@@ -738,7 +833,9 @@ module lam_lock_formal
   end
 
   // With LAM_BI: a parked entry has no owner and a waiter, and a BI or
-  // recall wait belongs to a parked entry or its new owner. A reservation
+  // recall wait belongs to a parked entry or its new owner. A recall wait
+  // can also come with a waiter appended to an entry in the release queue
+  // whose mask has gone back to the filter. A reservation
   // that waits, and one that intake 3 holds, has a READ_S waiting for it.
   // The owner at intake 3 is its entry's only request.
   logic [ENTRIES-1:0] read_s_waits;
@@ -759,13 +856,21 @@ module lam_lock_formal
           assert (live_q[lock] && !owned_q[lock] && (waiters_q[lock] != '0));
         end
         if (dut.bi_q[lock]) begin
-          assert (dut.park_q[lock]);
+          assert (dut.park_q[lock] && !dut.recall_q[lock]);
+          assert (changes_class(dut.next_q[lock].kind.cls));
         end
         if (dut.recall_q[lock]) begin
-          assert (dut.park_q[lock] || (fresh_valid_q && (fresh_lock_q == lock)));
+          assert (dut.park_q[lock] || (fresh_valid_q && (fresh_lock_q == lock))
+                  || (dut.gen_holders.final_q[lock] && (waiters_q[lock] != '0)));
         end
         if (dut.reserve_q[lock]) begin
           assert (read_s_waits[lock]);
+        end
+        if (dut.gen_holders.final_q[lock]) begin
+          assert (live_q[lock] && !owned_q[lock] && !dut.park_q[lock]);
+        end
+        if (dut.unpinned_q[lock] && live_q[lock]) begin
+          assert (dut.gen_holders.final_q[lock] && (waiters_q[lock] == '0) && !dut.hit_q[lock]);
         end
       end
       if (reserve_valid_q) begin

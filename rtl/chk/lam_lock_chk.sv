@@ -43,6 +43,7 @@ module lam_lock_chk
     input logic       [ LOCK_IDX_W-1:0]                  intake_lock_owner_lock,
     input lam_link_t                                     intake_lock_owner_link,
     input logic       [    ENTRIES-1:0]                  park_q,
+    input logic       [    ENTRIES-1:0]                  next_wait,
     input logic       [    ENTRIES-1:0]                  hit_q,
     input logic       [    ENTRIES-1:0][SFILT_WAY_W-1:0] way_q,
     input logic       [    ENTRIES-1:0]                  reserve_q,
@@ -54,11 +55,16 @@ module lam_lock_chk
     input logic                                          issue_lock_holder_valid,
     input logic                                          issue_lock_holder_add,
     input logic       [ LOCK_IDX_W-1:0]                  issue_lock_holder_lock,
+    input logic       [     HOST_W-1:0]                  issue_lock_holder_host,
     input logic                                          sfilt_lock_hit,
     input logic       [SFILT_WAY_W-1:0]                  sfilt_lock_way,
     input logic                                          sfilt_lock_recalling,
     input logic       [RECALL_IDX_W-1:0]                 sfilt_lock_recall_slot,
     input logic                                          lock_sfilt_release_valid,
+    input logic                                          unpin_go,
+    input logic       [ LOCK_IDX_W-1:0]                  unpin_lock,
+    input logic       [    ENTRIES-1:0]                  unpinned_q,
+    input logic                                          append_fresh,
     input logic                                          intake_lock_reserve_done,
     input logic                                          intake_lock_reserve_wait,
     input logic       [ LOCK_IDX_W-1:0]                  intake_lock_reserve_lock,
@@ -380,9 +386,14 @@ module lam_lock_chk
   // CHANGING GRANTS
   // An owner that changes the line goes ahead, at intake 3 or at either
   // handoff port, only while its entry has no live holder, no host added in
-  // that cycle, no BI wait and no recall wait.
+  // that cycle, no BI wait and no recall wait. The host of an EVICT at D0
+  // leaves the mask in that cycle, and does not count.
   logic [2:0] change_grant;
   logic [2:0][LOCK_IDX_W-1:0] change_grant_lock;
+  logic [NUM_HOSTS-1:0] evicted_host;
+
+  assign evicted_host = (issue_lock_holder_valid && !issue_lock_holder_add)
+      ? (NUM_HOSTS'(1) << issue_lock_holder_host) : '0;
 
   assign change_grant[0] = fresh_grant && changes_class(intake_lock_owner_link.kind.cls);
   assign change_grant_lock[0] = intake_lock_owner_lock;
@@ -394,7 +405,8 @@ module lam_lock_chk
   for (genvar path = 0; path < 3; path++) begin : gen_change_grant
     change_grant_clear_a :
     assert property (change_grant[path] |->
-        ((holders_q[change_grant_lock[path]] & ~csr_lock_unresp) == '0)
+        ((holders_q[change_grant_lock[path]] & ~csr_lock_unresp
+          & ~((issue_lock_holder_lock == change_grant_lock[path]) ? evicted_host : '0)) == '0)
         && !bi_q[change_grant_lock[path]] && !recall_q[change_grant_lock[path]]
         && !(issue_lock_holder_valid && issue_lock_holder_add
              && (issue_lock_holder_lock == change_grant_lock[path])));
@@ -405,18 +417,31 @@ module lam_lock_chk
   assert property (release_free |-> !reserve_q[release_lock] && !recall_q[release_lock]
       && !bi_q[release_lock] && !park_q[release_lock]);
 
+  // A mask goes back to the filter at a free, or earlier from an entry in
+  // the release queue with no owner and no waiter, once. Such an entry has
+  // no way until a request is appended to it.
   free_writes_back_a :
-  assert property (lock_sfilt_release_valid |-> release_free && hit_q[release_lock]);
+  assert property (lock_sfilt_release_valid |-> unpin_go
+      ? (releasing_q[unpin_lock] && !owned_q[unpin_lock] && !next_valid_q[unpin_lock]
+         && hit_q[unpin_lock] && !(release_valid && (release_lock == unpin_lock)))
+      : (release_free && hit_q[release_lock] && !unpinned_q[release_lock]));
+
+  for (genvar lock = 0; lock < ENTRIES; lock++) begin : gen_unpinned
+    unpinned_waits_free_a :
+    assert property (unpinned_q[lock] && valid_q[lock] |->
+        releasing_q[lock] && !owned_q[lock] && !next_valid_q[lock] && !hit_q[lock]);
+  end
 
   // FILTER WAY
   // A lookup of a locked line with a way finds the line in that way, and in
-  // no Recalling way.
+  // no Recalling way. A request appended to an entry whose mask went back
+  // takes the lookup as it is.
   hit_way_holds_line_a :
-  assert property (intake_append && hit_q[intake_lock] |->
+  assert property (intake_append && !append_fresh && hit_q[intake_lock] |->
       sfilt_lock_hit && (sfilt_lock_way == way_q[intake_lock]) && !sfilt_lock_recalling);
 
   recalling_line_waits_a :
-  assert property (intake_append && sfilt_lock_recalling |-> recall_q[intake_lock]
+  assert property (intake_append && !append_fresh && sfilt_lock_recalling |-> recall_q[intake_lock]
       && (recall_slot_q[intake_lock] == sfilt_lock_recall_slot));
 
   // RESERVATIONS AND BIS
@@ -447,6 +472,78 @@ module lam_lock_chk
   bi_done_expected_a :
   assert property (bi_lock_done_valid |-> park_q[bi_lock_done_lock] && (bi_q[bi_lock_done_lock]
       || (lock_bi_req_valid && bi_lock_req_ready && (lock_bi_req_lock == bi_lock_done_lock))));
+
+  // HOLDER UPDATES
+  // A READ_S is granted only with a filter way and an unmarked host. An
+  // EVICT takes exactly its own host out of the mask, and a BI done empties
+  // it, as marked hosts are dropped from the mask at every update.
+  grant_needs_way_a :
+  assert property (issue_lock_holder_valid && issue_lock_holder_add |->
+      hit_q[issue_lock_holder_lock] && !csr_lock_unresp[issue_lock_holder_host]);
+
+  evict_removes_host_a :
+  assert property (issue_lock_holder_valid && !issue_lock_holder_add |=>
+      holders_q[$past(issue_lock_holder_lock)] == ($past(holders_q[issue_lock_holder_lock])
+          & ~$past(csr_lock_unresp) & ~(NUM_HOSTS'(1) << $past(issue_lock_holder_host))));
+
+  bi_done_clears_mask_a :
+  assert property (bi_lock_done_valid |=> holders_q[$past(bi_lock_done_lock)] == '0);
+
+  // PARKED ENTRY PROGRESS
+  // A parked entry that must ask for BIs is taken within ENTRIES - 1
+  // cycles in which the tracker is ready, and one whose wait has ended goes
+  // back to the release queue within ENTRIES - 1 cycles. Its wait has ended
+  // in the cycle after its BIs are done. Each count restarts when the entry
+  // stops asking.
+  logic [ENTRIES-1:0][OWNERLESS_W-1:0] ask_wait_q;
+  logic [ENTRIES-1:0][OWNERLESS_W-1:0] wake_wait_q;
+  logic [ENTRIES-1:0] bi_ask;
+  logic [ENTRIES-1:0] bi_asked;
+  logic [ENTRIES-1:0] wake;
+  logic [ENTRIES-1:0] woken;
+
+  always_comb begin
+    for (int lock = 0; lock < ENTRIES; lock++) begin
+      bi_ask[lock] = park_q[lock] && !bi_q[lock] && !recall_q[lock]
+          && changes_class(next_q[lock].kind.cls) && ((holders_q[lock] & ~csr_lock_unresp) != '0);
+      bi_asked[lock] = lock_bi_req_valid && bi_lock_req_ready
+          && (lock_bi_req_lock == LOCK_IDX_W'(lock));
+      wake[lock] = park_q[lock] && !next_wait[lock];
+      woken[lock] = release_push[2] && (release_push_lock[2] == LOCK_IDX_W'(lock));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ask_wait_q  <= '0;
+      wake_wait_q <= '0;
+    end else begin
+      for (int lock = 0; lock < ENTRIES; lock++) begin
+        if (!bi_ask[lock] || bi_asked[lock]) begin
+          ask_wait_q[lock] <= '0;
+        end else if (bi_lock_req_ready && (ask_wait_q[lock] != '1)) begin
+          ask_wait_q[lock] <= ask_wait_q[lock] + 1'b1;
+        end
+        if (!wake[lock] || woken[lock]) begin
+          wake_wait_q[lock] <= '0;
+        end else if (wake_wait_q[lock] != '1) begin
+          wake_wait_q[lock] <= wake_wait_q[lock] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar lock = 0; lock < ENTRIES; lock++) begin : gen_progress
+    bi_ask_bound_a :
+    assert property (ask_wait_q[lock] <= OWNERLESS_W'(ENTRIES - 1));
+
+    wake_bound_a :
+    assert property (wake_wait_q[lock] <= OWNERLESS_W'(ENTRIES - 1));
+  end
+
+  bi_done_ends_wait_a :
+  assert property (bi_lock_done_valid |=> !park_q[$past(bi_lock_done_lock)]
+      || !next_wait[$past(bi_lock_done_lock)]);
 
   // ALLOCATE, APPEND AND STALL
   alloc_free_way_a :
@@ -582,6 +679,7 @@ bind lam_lock lam_lock_chk #(
     .intake_lock_owner_lock  (intake_lock_owner_lock),
     .intake_lock_owner_link  (intake_lock_owner_link),
     .park_q                  (park_q),
+    .next_wait               (next_wait),
     .hit_q                   (hit_q),
     .way_q                   (way_q),
     .reserve_q               (reserve_q),
@@ -593,11 +691,16 @@ bind lam_lock lam_lock_chk #(
     .issue_lock_holder_valid (issue_lock_holder_valid),
     .issue_lock_holder_add   (issue_lock_holder_add),
     .issue_lock_holder_lock  (issue_lock_holder_lock),
+    .issue_lock_holder_host  (issue_lock_holder_host),
     .sfilt_lock_hit          (sfilt_lock_hit),
     .sfilt_lock_way          (sfilt_lock_way),
     .sfilt_lock_recalling    (sfilt_lock_recalling),
     .sfilt_lock_recall_slot  (sfilt_lock_recall_slot),
     .lock_sfilt_release_valid(lock_sfilt_release_valid),
+    .unpin_go                (unpin_go),
+    .unpin_lock              (unpin_lock),
+    .unpinned_q              (unpinned_q),
+    .append_fresh            (append_fresh),
     .intake_lock_reserve_done(intake_lock_reserve_done),
     .intake_lock_reserve_wait(intake_lock_reserve_wait),
     .intake_lock_reserve_lock(intake_lock_reserve_lock),

@@ -158,6 +158,14 @@ module lam_lock
   logic      [ENTRIES-1:0]                   bi_q;           // BIs pending at the tracker
   logic      [ENTRIES-1:0]                   park_q;         // next owner waits in the entry
   logic      [ENTRIES-1:0]                   blocked_q;
+  logic      [ENTRIES-1:0]                   unpinned_q;     // mask back in the filter before the free
+
+  // An entry left without owner and waiter hands its mask back to the
+  // filter from the release queue, and a request appended to it afterwards
+  // takes the line's filter state from its own lookup.
+  logic                  unpin_go;
+  logic [LOCK_IDX_W-1:0] unpin_lock;
+  logic                  append_fresh;
 
   lam_link_t                                 new_link;
 
@@ -167,15 +175,34 @@ module lam_lock
   // Each entry works out from its own flops whether its next owner must
   // wait, so a route selects one bit by lock index and adds no logic after
   // that select.
+  //
+  // An EVICT hands its line over at its own slot at D0, which removes its
+  // host from the mask only at the clock edge. The wait of a handoff at D0
+  // therefore leaves that host out already, so that a change right behind
+  // the last holder's EVICT goes ahead in that cycle.
   logic [ENTRIES-1:0] holders_live;  // an unmarked host holds the line
+  logic [ENTRIES-1:0] holders_kept;  // one still holds it after this cycle's EVICT
   logic [ENTRIES-1:0] next_wait;
+  logic [ENTRIES-1:0] final_wait;  // wait of a handoff at D0
+  logic [NUM_HOSTS-1:0] evict_host;
+
+  assign evict_host = (issue_lock_holder_valid && !issue_lock_holder_add)
+      ? (NUM_HOSTS'(1) << issue_lock_holder_host) : '0;
 
   always_comb begin
     for (int lock = 0; lock < ENTRIES; lock++) begin
+      logic evict_here;
+      logic other_wait;
+      evict_here = (issue_lock_holder_lock == LOCK_IDX_W'(lock));
       holders_live[lock] = (holders_q[lock] & ~csr_lock_unresp) != '0;
-      next_wait[lock] = bi_q[lock] || recall_q[lock]
-          || (changes_class(next_q[lock].kind.cls) && holders_live[lock])
+      holders_kept[lock] = (holders_q[lock] & ~csr_lock_unresp
+          & ~(evict_here ? evict_host : '0)) != '0;
+      other_wait = bi_q[lock] || recall_q[lock]
           || ((next_q[lock].kind.cls == CL_READ_S) && reserve_q[lock]);
+      next_wait[lock] = other_wait
+          || (changes_class(next_q[lock].kind.cls) && holders_live[lock]);
+      final_wait[lock] = other_wait
+          || (changes_class(next_q[lock].kind.cls) && holders_kept[lock]);
     end
   end
 
@@ -340,7 +367,8 @@ module lam_lock
     assign granted_here = issue_lock_holder_valid && issue_lock_holder_add
         && (issue_lock_holder_lock == handoff_lock[port]) && changes_class(successor.kind.cls);
     assign handoff_wait[port] = LAM_BI
-        && (next_wait[handoff_lock[port]] || reserving_here || granted_here);
+        && (((port == 0) ? final_wait[handoff_lock[port]] : next_wait[handoff_lock[port]])
+            || reserving_here || granted_here);
     assign handoff_go[port] = handoff[port] && !handoff_wait[port];
     assign handoff_park[port] = handoff[port] && handoff_wait[port];
 
@@ -443,40 +471,76 @@ module lam_lock
     // A line allocated again in the cycle its old entry frees keeps the old
     // entry's filter state, because the lookup was read before the old
     // entry's mask went back to the filter. That write-back and the pin are
-    // then left out, and the way stays pinned.
+    // then left out, and the way stays pinned. A recall that ends in the
+    // cycle of the lookup is not reported as Recalling by the filter's row
+    // view, so the recall wait copies the lookup as it is.
     logic reborn;
+    logic append_here;
+    logic unused_reserve_valid;
     logic alloc_hit;
     logic [SFILT_WAY_W-1:0] alloc_way;
     logic [NUM_HOSTS-1:0] alloc_holders;
     logic alloc_recall;
-    logic recall_ends_now;
 
-    assign reborn = intake_alloc && ((way_line & way_freed) != '0);
+    assign reborn = intake_alloc && ((way_line & way_freed) != '0) && !unpinned_q[release_lock];
+    assign unused_reserve_valid = intake_lock_reserve_valid;
     assign alloc_hit = reborn ? hit_q[release_lock] : sfilt_lock_hit;
     assign alloc_way = reborn ? way_q[release_lock] : sfilt_lock_way;
     assign alloc_holders = !alloc_hit ? '0
         : (reborn ? holders_q[release_lock] : sfilt_lock_holders) & ~csr_lock_unresp;
-    assign recall_ends_now = sfilt_lock_recall_done_valid
-        && (sfilt_lock_recall_done_slot == sfilt_lock_recall_slot);
-    assign alloc_recall = !reborn && sfilt_lock_recalling && !recall_ends_now;
+    assign alloc_recall = !reborn && sfilt_lock_recalling;
 
-    assign lock_sfilt_pin_valid = intake_alloc && sfilt_lock_hit && !reborn;
+    assign append_here = unpinned_q[intake_lock] || (unpin_go && (unpin_lock == intake_lock));
+    assign append_fresh = intake_append && append_here;
+    assign lock_sfilt_pin_valid = ((intake_alloc && !reborn) || append_fresh) && sfilt_lock_hit;
     assign lock_sfilt_pin_way = sfilt_lock_way;
 
     // A READ_S asks for a reservation only if its entry has neither a way nor
-    // a reservation, counting one that intake 3 asked for in this cycle.
+    // a reservation, counting one that intake 3 got in this cycle. One that
+    // was refused there does not count, so the READ_S behind it asks again.
     // A line that sits in a Recalling way reserves nothing until that recall
     // has ended, so the filter never holds one line in two ways.
-    assign lock_intake_covered = (intake_append
+    assign lock_intake_covered = ((intake_append && !append_here)
         ? (hit_q[intake_lock] || reserve_q[intake_lock] || recall_q[intake_lock])
         : (alloc_hit || alloc_recall))
-        || (intake_lock_reserve_valid && (intake_lock_reserve_lock == intake_lock));
+        || ((intake_lock_reserve_done || intake_lock_reserve_wait)
+            && (intake_lock_reserve_lock == intake_lock));
+
+    // UNPIN
+    // Once the last owner has issued its final slot or had its write
+    // response, with no waiter behind it, the mask can change no more. One
+    // such entry a cycle then writes its mask back and unpins its way, in
+    // a cycle in which the free from the release queue does not write.
+    // Without this the way would stay pinned until the entry leaves the
+    // queue, which a backlog there can hold past the response.
+    logic [ENTRIES-1:0] final_q;  // in the release queue after a final slot or write response
+    logic [ENTRIES-1:0] unpin_want;
+    logic unpin_valid;
+    logic [ENTRIES-1:0] unused_unpin_pick;
+    logic free_writes;
+
+    assign unpin_want = final_q & ~next_valid_q & hit_q;
+    assign free_writes = release_free && hit_q[release_lock];
+    assign unpin_go = unpin_valid && !free_writes && !(release_valid && (release_lock == unpin_lock));
+
+    lam_rr_arb #(
+        .N(ENTRIES)
+    ) unpin_arb (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .request     (unpin_want),
+        .grant_enable(unpin_go),
+        .grant_valid (unpin_valid),
+        .grant       (unused_unpin_pick),
+        .grant_index (unpin_lock)
+    );
 
     // FREE
-    assign lock_sfilt_release_valid = release_free && hit_q[release_lock] && !reborn;
-    assign lock_sfilt_release_line = line_q[release_lock];
-    assign lock_sfilt_release_way = way_q[release_lock];
-    assign lock_sfilt_release_holders = holders_q[release_lock] & ~csr_lock_unresp;
+    assign lock_sfilt_release_valid = (free_writes && !reborn) || unpin_go;
+    assign lock_sfilt_release_line = line_q[unpin_go ? unpin_lock : release_lock];
+    assign lock_sfilt_release_way = way_q[unpin_go ? unpin_lock : release_lock];
+    assign lock_sfilt_release_holders = holders_q[unpin_go ? unpin_lock : release_lock]
+        & ~csr_lock_unresp;
 
     // GRANT AT D0
     assign lock_issue_grantable = hit_q[issue_lock_grant_lock]
@@ -550,7 +614,21 @@ module lam_lock
         bi_q <= '0;
         park_q <= '0;
         blocked_q <= '0;
+        final_q <= '0;
+        unpinned_q <= '0;
       end else begin
+        if (release_valid) begin
+          final_q[release_lock] <= 1'b0;
+        end
+        for (int port = 0; port < 2; port++) begin
+          if (release_push[port]) begin
+            final_q[release_push_lock[port]] <= 1'b1;
+          end
+        end
+        if (unpin_go) begin
+          hit_q[unpin_lock] <= 1'b0;
+          unpinned_q[unpin_lock] <= 1'b1;
+        end
         for (int lock = 0; lock < ENTRIES; lock++) begin
           if (sfilt_lock_recall_done_valid && (recall_slot_q[lock] == sfilt_lock_recall_done_slot))
           begin
@@ -588,8 +666,14 @@ module lam_lock
           park_q[intake_lock_owner_lock] <= 1'b1;
           blocked_q[intake_lock_owner_lock] <= intake_lock_owner_blocked;
         end
+        if (append_fresh) begin
+          hit_q[intake_lock] <= alloc_hit;
+          recall_q[intake_lock] <= alloc_recall;
+          unpinned_q[intake_lock] <= 1'b0;
+        end
         if (intake_alloc) begin
           hit_q[intake_lock] <= alloc_hit;
+          unpinned_q[intake_lock] <= 1'b0;
           reserve_q[intake_lock] <= 1'b0;
           recall_q[intake_lock] <= alloc_recall;
           bi_q[intake_lock] <= 1'b0;
@@ -616,7 +700,7 @@ module lam_lock
       if (bi_lock_done_valid) begin
         holders_q[bi_lock_done_lock] <= '0;
       end
-      if (intake_alloc) begin
+      if (intake_alloc || append_fresh) begin
         way_q[intake_lock] <= alloc_way;
         holders_q[intake_lock] <= alloc_holders;
         recall_slot_q[intake_lock] <= sfilt_lock_recall_slot;
@@ -633,7 +717,7 @@ module lam_lock
         bi_lock_done_valid, bi_lock_done_lock, issue_lock_grant_lock, issue_lock_grant_host,
         issue_lock_holder_valid, issue_lock_holder_add, issue_lock_holder_lock,
         issue_lock_holder_host, way_freed, way_line, holders_live, next_wait, handoff_park, hit_q,
-        way_q, recall_slot_q, park_q};
+        way_q, recall_slot_q, park_q, unpinned_q, unpin_go, unpin_lock, append_fresh};
 
     assign hit_q = '0;
     assign way_q = '0;
@@ -644,6 +728,10 @@ module lam_lock
     assign bi_q = '0;
     assign park_q = '0;
     assign blocked_q = '0;
+    assign unpinned_q = '0;
+    assign unpin_go = 1'b0;
+    assign unpin_lock = '0;
+    assign append_fresh = 1'b0;
     assign lock_sfilt_pin_valid = 1'b0;
     assign lock_sfilt_pin_way = '0;
     assign lock_intake_covered = 1'b0;
