@@ -48,6 +48,13 @@ module lam_slice_chk
     input logic           [LOCK_ENTRIES-1:0][SFILT_WAY_W-1:0] lock_way_q,
     input logic           [LOCK_ENTRIES-1:0]                lock_bi_q,
     input logic           [LOCK_ENTRIES-1:0]                lock_recall_q,
+    input logic                                             lock_issue_route_valid,
+    input lam_owner_t                                       lock_issue_route,
+    input logic                                             lock_release_route_valid,
+    input lam_owner_t                                       lock_release_route,
+    input logic                                             intake_lock_owner_valid,
+    input logic           [LOCK_IDX_W-1:0]                  intake_lock_owner_lock,
+    input logic                                             lock_intake_owner_wait,
     input logic                                             intake_lock_reserve_done,
     input logic           [LOCK_IDX_W-1:0]                  intake_lock_reserve_lock,
     input logic           [SFILT_WAY_W-1:0]                 intake_lock_reserve_way,
@@ -104,16 +111,31 @@ module lam_slice_chk
   assert property (alu_pipe_valid_d6 == $past(pipe_alu_valid_d3, 3));
 
   // BACK-INVALIDATION
-  // A slot that changes a line issues only once its lock entry has no
-  // unmarked holder, no BI wait and no recall wait.
+  // A slot that changes a line issues only once its lock entry has no BI
+  // wait, no recall wait and no holder that was unmarked when its owner was
+  // granted. A host marked then may stay in the mask, and software may
+  // clear its mark before the slot issues, since the host has been reset.
   logic changing_slot;
+  logic [LOCK_ENTRIES-1:0][NUM_HOSTS-1:0] grant_marked_q;
 
   assign changing_slot = issue_pipe_valid && changes_class(issue_pipe_slot.req_kind.cls)
       && (issue_pipe_slot.kind inside {SLOT_OP, SLOT_WRITE_MISS, SLOT_FILL});
 
+  always_ff @(posedge clk) begin
+    if (intake_lock_owner_valid && !lock_intake_owner_wait) begin
+      grant_marked_q[intake_lock_owner_lock] <= csr_slice_unresp;
+    end
+    if (lock_issue_route_valid) begin
+      grant_marked_q[lock_issue_route.lock] <= csr_slice_unresp;
+    end
+    if (lock_release_route_valid) begin
+      grant_marked_q[lock_release_route.lock] <= csr_slice_unresp;
+    end
+  end
+
   change_without_holders_a :
   assert property (changing_slot |->
-      ((lock_holders_q[issue_lock_grant_lock] & ~csr_slice_unresp) == '0)
+      ((lock_holders_q[issue_lock_grant_lock] & ~grant_marked_q[issue_lock_grant_lock]) == '0)
       && !lock_bi_q[issue_lock_grant_lock] && !lock_recall_q[issue_lock_grant_lock]);
 
   // A filter way is named by the lock entry of one line at most. Each entry
@@ -216,6 +238,13 @@ bind lam_slice lam_slice_chk #(
     .lock_way_q                (u_lock.way_q),
     .lock_bi_q                 (u_lock.bi_q),
     .lock_recall_q             (u_lock.recall_q),
+    .lock_issue_route_valid    (u_lock.lock_issue_route_valid),
+    .lock_issue_route          (u_lock.lock_issue_route),
+    .lock_release_route_valid  (u_lock.lock_release_route_valid),
+    .lock_release_route        (u_lock.lock_release_route),
+    .intake_lock_owner_valid   (u_lock.intake_lock_owner_valid),
+    .intake_lock_owner_lock    (u_lock.intake_lock_owner_lock),
+    .lock_intake_owner_wait    (u_lock.lock_intake_owner_wait),
     .intake_lock_reserve_done  (intake_lock_reserve_done),
     .intake_lock_reserve_lock  (intake_lock_reserve_lock),
     .intake_lock_reserve_way   (intake_lock_reserve_way),
