@@ -1027,11 +1027,16 @@ cycle, so the result it allocates with is one cycle old at most. A line can
 be allocated again in the cycle in which its old entry frees, and its lookup
 was then read before the old entry's mask went back to the filter. The new
 entry therefore takes the old entry's hit, way and mask, and the write-back
-and the pin are left out, so the way stays pinned throughout. A recall that
-ends in the cycle of the lookup that reports it is not waited for.
+and the pin are left out, so the way stays pinned throughout. When the old
+entry's mask has already gone back (see Owners and holders), the new entry
+copies the lookup instead. The row view clears Recalling for a way whose
+recall ends in the cycle of the lookup, so the entry never waits for a
+recall that has already ended.
 
 A READ_S whose host is not marked reserves a way at intake if its lock entry
-has neither a hit nor a reservation. The reservation takes an invalid way, or
+has neither a hit nor a reservation. A reservation that Intake 3 sees taken
+or waiting in that cycle counts, and one that was refused does not, so a
+READ_S right behind a refused one asks again. The reservation takes an invalid way, or
 else the pseudo-LRU victim, among ways that are neither pinned nor Recalling
 and, when any of those has room in its write queue, only among those.
 A victim without unmarked holders is taken at once. A victim with holders is
@@ -1070,7 +1075,10 @@ cycle it would route the owner, from the entry's flops.
 - The operation changes the line (WRITE, fetching atomics, CAS, posted
   reductions) and the holder mask, less marked hosts, is not zero. The entry
   then asks lam_bi_trk for one BI per holder, and the done report clears the
-  mask.
+  mask. At a handoff at D0 the host of an EVICT whose slot hands over is
+  left out, because that slot removes it from the mask at the same clock
+  edge. A change right behind the last holder's EVICT therefore goes ahead
+  in that cycle.
 - The operation is a READ_S whose entry's reservation waits for a recall.
 
 When the wait ends, the owner is routed as it would have been: to the ready
@@ -1082,15 +1090,15 @@ parked. At a handoff the lock simply stays with the entry, and a new owner at
 Intake 3 moves into the entry's next field as if it had been appended to an
 entry without owner. Each entry works out from its own flops whether its
 next owner must wait, so a route selects one bit by lock index, in parallel
-with the select of the next owner's record. Two changes of the same cycle
-are added after that select: a READ_S granted by the final slot that hands
+with the select of the next owner's record. At D0 the select takes a second
+per-entry bit that leaves out the EVICT's host. Two changes of the same
+cycle are added after the select: a READ_S granted by the final slot that hands
 over, and a reservation that Intake 3 has just seen start a recall. A parked
 entry asks lam_bi_trk for BIs once its recall wait is over, one entry per
 cycle by round robin. One parked entry per cycle whose wait has ended goes
 back into the release queue, which hands it over after it checks the wait
-once more. A wait that turns out to be empty, for instance after an EVICT of
-the last holder or a host marked in the same cycle, costs only that round
-trip. An owner whose line was Evicting or Filling at Intake 3 keeps that fact
+once more. A wait that turns out to be empty, for instance after a host
+marked in the same cycle, costs only that round trip. An owner whose line was Evicting or Filling at Intake 3 keeps that fact
 in its entry while it waits, so a WRITE still goes to the miss queue.
 
 READ_S and EVICT are owners like any other. A READ_S slot is a READ slot.
@@ -1103,8 +1111,17 @@ spacing and makes no fold. It removes its host from the mask at D0 and is
 answered ST_OK with zero data. The grant travels with the slot to the
 response and the trace record.
 
-When a lock entry frees, its holder mask is written back to its way with the
-line's tag, and the way is unpinned. The write compares no tag. A pinned way
+The holder mask is written back to the entry's way with the line's tag, and
+the way is unpinned, once the mask can no longer change. That is when the
+last owner has issued its final slot or had its write response and no
+waiter is behind it. Such an entry still waits in the release queue, and a
+backlog there would keep the way pinned past the owner's response. One such
+entry per cycle therefore writes back, picked by round robin, in every cycle
+in which the free from the release queue does not write, and the entry then
+has no hit. An entry freed before its turn writes back at the free. A
+request appended to an entry whose mask has gone back copies its own
+lookup, as an allocation does, and pins the way again. The write compares
+no tag. A pinned way
 is never retagged, so it still holds the entry's line, and the write is made
 only while the way is valid, pinned and not Recalling. An empty mask
 invalidates the way.

@@ -276,7 +276,8 @@ the interface specification, section Back-invalidation.
        CAS, posted reductions) is made owner at intake 3, at a D0 handoff or
        from the release queue only while its entry has no holder that is not
        marked, no BI wait and no recall wait, and no host is added to the
-       entry by a READ_S slot in that cycle.
+       entry by a READ_S slot in that cycle. At a D0 handoff the host that an
+       EVICT removes in that cycle does not count.
      - When BIs are sent (the operation goes ahead only
        without holders, else it waits for its BIs) and Recalls (every request
        to a line being recalled waits)
@@ -304,13 +305,34 @@ the interface specification, section Back-invalidation.
        cycle.
      - Lines that meet (a READ_S granted first makes the change send a BI)
      - ``change_grant_clear_a``, ``changing_owner_clear_a``
+   * - Progress of a parked entry
+     - A parked entry whose next owner changes the line, with holders that
+       are not marked and no BI or recall wait, is taken by the tracker
+       within three cycles in which the tracker is ready (ENTRIES - 1). In
+       the cycle after its BIs are reported done its wait has ended, and a
+       parked entry whose wait has ended goes back to the release queue
+       within three cycles. The counts restart when the entry stops asking.
+     - When BIs are sent (the owner sends its BIs and goes ahead once each
+       has ended)
+     - ``bi_ask_bound_a``, ``bi_done_ends_wait_a`` and ``wake_bound_a``
+       (127 cycles at 128 entries), then ``release_bound_a`` for the
+       release queue after the wake
 
 For the induction step the harness also asserts:
 
 * A parked entry is live, has no owner and has a waiter, and is not in the
   release queue.
-* A BI wait belongs to a parked entry. A recall wait belongs to a parked
-  entry or to one whose new owner is at intake 3.
+* A BI wait belongs to a parked entry whose next owner changes the line and
+  which has no recall wait. A recall wait belongs to a parked entry, to one
+  whose new owner is at intake 3, or to one in the release queue with a
+  waiter appended after its mask went back to the filter.
+* An entry in the release queue after a final slot or write response is
+  live, without owner and not parked. One whose mask has gone back has no
+  waiter and no hit.
+* The mask of each round-robin arbiter (BI requests and wakes) holds the
+  requesters above its last grant, and each progress count plus the
+  requesters the arbiter can still serve before that entry is at most four.
+  This is what makes the progress bounds hold by induction.
 * A waiting reservation has a READ_S waiting on its entry, and the
   reservation at intake 3 belongs to the new owner there or to a READ_S
   waiting on that entry.
@@ -344,6 +366,11 @@ each rule in every top-level test:
    * - The tracker reports done only for an entry with a BI wait, or one
        whose request it takes in that cycle.
      - ``bi_done_expected_a``
+   * - The filter does not report a line as Recalling for a recall slot
+       that ends in that cycle, since its row view clears Recalling for it.
+     - Not asserted. A temporary check in a copy of the design found no
+       such cycle in ``bi_recalling_line``, ``bi_recall_write_wait``,
+       ``bi_random``, ``bi_recall_outcomes`` and ``bi_lock_recall_end``
 
 The holder add is not tied to the grant check (a hit and a host not marked),
 and the lookup is not tied to the line, so the harness allows more than the
@@ -352,13 +379,15 @@ slice does.
 ``prove_holders`` closes by induction over one step (smtbmc with Bitwuzla),
 so the properties hold at every depth. ``cover_holders`` searches to 12
 cycles (smtbmc with Yices) and reaches the eleven covers of ``skewed`` and
-seven of its own within 8 cycles: a new owner at intake 3 that changes the
-line and waits for live holders, one that waits for a recall, one that goes
-ahead while only marked hosts are in the mask, a BI request taken by the
-tracker, a changing successor held back at D0 by the READ_S granted in that
-cycle, a changing owner handed over from the release queue after its BIs
-are done, and a changing owner handed over at D0 while an EVICT removes its
-host.
+eleven of its own: a new owner at intake 3 that changes the line and waits
+for live holders, one that waits for a recall, one that goes ahead while
+only marked hosts are in the mask, a BI request taken by the tracker, a
+changing successor held back at D0 by the READ_S granted in that cycle, a
+changing owner handed over from the release queue after its BIs are done, a
+changing owner handed over at D0 while an EVICT removes its host, an entry
+that waits the full three ready cycles for the tracker, a wake that waits a
+cycle, a mask written back early in the cycle of another entry's free, and
+a request appended to an entry whose mask has gone back.
 
 We ran deliberate test faults against ``prove_holders``, each one line
 changed in a copy of ``lam_lock`` that is not part of the repository, and
@@ -385,8 +414,8 @@ for the first five also a bounded check from reset to depth 12 (cycles 0 to
      - Fails in the induction step (recall wait of a parked entry). From
        reset: the same assertion fails in cycle 4
    * - A BI done report leaves the holder mask as it was
-     - Proved. The entry asks for BIs again and never wakes, which is a loss
-       of progress that no property here states
+     - Fails in the induction step (wake after the BIs are done). From
+       reset: the same assertion fails in cycle 4
 
 With these assertions bound, these top-level tests passed on the default
 build (seed 1), and no log holds an assertion failure: ``smoke``,
@@ -407,21 +436,46 @@ fault above failed ``bi_random`` on ``change_grant_clear_a``,
 ``changing_owner_clear_a`` and ``change_without_holders_a``, which shows the
 assertions are evaluated. ``bi_hot_line_readers`` passed with that fault.
 
+The simulation assertions ``grant_needs_way_a``, ``evict_removes_host_a``,
+``bi_done_clears_mask_a``, ``bi_done_ends_wait_a``, ``bi_ask_bound_a`` and
+``wake_bound_a`` were each run once against a deliberate test fault in a
+copy of the design, on the default build at seed 11:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Fault
+     - Test
+     - First failure
+   * - The grant check at D0 ignores the entry's hit
+     - ``bi_set_pinned``
+     - ``grant_needs_way_a``, slice 0, at 7840.5 ns
+   * - An EVICT leaves its host in the mask
+     - ``bi_evict_outstanding``
+     - ``evict_removes_host_a``, slice 0, at 6559.5 ns
+   * - A BI done report leaves the mask as it was
+     - ``bi_self``
+     - ``bi_done_clears_mask_a`` and ``bi_done_ends_wait_a``, slice 0, at
+       6466.5 ns
+   * - Entry 0 never asks to wake
+     - ``bi_random``
+     - ``wake_bound_a`` of entry 0, slice 0, at 6991.5 ns, well before the
+       testbench's watchdog
+
+The part of ``grant_needs_way_a`` that concerns a marked host, and
+``bi_ask_bound_a``, were not run against a fault of their own.
+
 What is not proved here:
 
-* Progress of a parked entry: that it asks for its BIs, that it wakes when
-  its wait ends, and that a reservation or recall ends. The last fault
-  above shows that a parked entry can be left waiting without failing the
-  proof.
-* A mark cleared while a changing owner holds the entry. A host marked at
-  the grant may stay in the mask, and if its mark is cleared before the
-  changing slot issues, ``change_without_holders_a`` would fail, although
-  the specification allows the case (the host has been reset and holds no
-  copy). The tests listed above did not fail on it, but none of them was
-  written to reach that window.
-* The filter side of the entry: the hit flag, way, pin, release write-back,
-  the ``covered`` flag, the READ_S wait for a reservation and the grant check
-  at D0.
+* That a reservation or a recall ends, and that the tracker reports done.
+  These come from the filter and the tracker, which the harness leaves
+  free, so the progress bounds start from the ask and from the done report.
+* The filter side of the entry: the hit flag, way, pin, release write-back
+  (at the free or earlier), the ``covered`` flag, the READ_S wait for a
+  reservation and the grant check at D0. The simulation assertions
+  ``grant_needs_way_a``, ``evict_removes_host_a``, ``bi_done_clears_mask_a``,
+  ``free_writes_back_a`` and ``unpinned_waits_free_a`` check part of it.
 * The sizes. As for the rest of the table, four entries and two
   request-buffer entries per host, in one shape.
 
