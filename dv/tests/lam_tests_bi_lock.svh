@@ -168,11 +168,74 @@ class bi_lock_recall_end_test extends lam_bi_test;
   endtask
 endclass
 
+// Many changes wait for BIs to one host, which never answers, so its mark
+// ends all their waits at once. The entries then come back through the
+// release queue one a cycle, and each change pushes its entry again when it
+// issues, so the queue grows. Eight READs that pin the eight filter ways of
+// a set return in that stretch. A READ_S of a ninth line of the set is
+// accepted right after the last READ's response, when no other request to
+// the set is open, so the specification requires its grant.
+class bi_lock_unpin_backlog_test extends lam_bi_test;
+  localparam int unsigned Changes = 48;
+  localparam int unsigned Timeout = 200;
+  localparam int unsigned PinLatency = 60;
+
+  virtual task run();
+    begin_bi_test();
+    set_bi_timeout(Timeout);
+    for (int variant = 0; variant < 8; variant++) begin
+      line_t changed[$];
+      line_t held[$];
+      line_t incoming;
+      lam_probe writes[$];
+      lam_probe pins[$];
+      lam_probe fetch;
+      longint unsigned first;
+      longint unsigned last;
+      filter_lines(held, 0, FilterWays);
+      incoming = filter_line(0, filter_set_of(held[0]));
+      for (int i = 0; i < Changes; i++) changed.push_back(filter_line(0, 100 + i + 64 * (variant % 4)));
+      foreach (held[i]) share(1 + i % 4, held[i]);
+      share_all(0, changed);
+      foreach (changed[i]) send(5, fetch_add_req(changed[i], 1, 1));
+      wait_quiet();
+      share_all(0, changed);
+
+      env.hosts[0].ack_never = 1'b1;
+      env.copies.mark(0, "answers no BI on purpose");
+      foreach (changed[i]) writes.push_back(issue(1 + i % 5, write_req(changed[i], random_data())));
+      while (!writes[0].accepted) step();
+      first = writes[0].accept_cycle;
+      foreach (held[i]) env.mem.read_latency_lines[held[i]] = PinLatency;
+      pins.push_back(issue_at(7, read_req(held[0]), first + Timeout + 10 * variant - PinLatency));
+      for (int i = 1; i < FilterWays; i++) pins.push_back(issue(7, read_req(held[i])));
+      foreach (pins[i]) wait_done(pins[i], 2 * Timeout);
+      last = 0;
+      foreach (pins[i]) if (pins[i].response_cycle > last) last = pins[i].response_cycle;
+      fetch = issue_at(6, read_s_req(incoming), last + 1);
+      wait_done(fetch);
+      foreach (writes[i]) wait_done(writes[i], 4 * Timeout);
+      foreach (held[i]) env.mem.read_latency_lines.delete(held[i]);
+      $display("variant %0d: last pinning READ answered %0d cycles after the first change was accepted, READ_S grant %0d",
+               variant, int'(last) - int'(first), fetch.rsp.grant);
+      expect_grant_bit(fetch, 1, $sformatf("variant %0d, accepted right after the pinning READs", variant));
+      wait_quiet();
+      env.hosts[0].ack_never = 1'b0;
+      env.hosts[0].host_reset();
+      clear_unresp(8'h01);
+      clear_log(ERR_BI_TIMEOUT);
+      held.push_back(incoming);
+      write_all(held);
+    end
+  endtask
+endclass
+
 function automatic lam_test create_bi_lock_test(string name);
   case (name)
     "bi_lock_reserve_after_refusal": begin bi_lock_reserve_after_refusal_test t = new(); return t; end
     "bi_lock_change_behind_evict": begin bi_lock_change_behind_evict_test t = new(); return t; end
     "bi_lock_recall_end": begin bi_lock_recall_end_test t = new(); return t; end
+    "bi_lock_unpin_backlog": begin bi_lock_unpin_backlog_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
