@@ -97,7 +97,8 @@ DV_TESTS := \
   bi_recalling_line bi_late_ack bi_unresponsive_host bi_reserve_behind_write bi_self bi_set_pinned \
   bi_host_late_never bi_stray_ack bi_extent_revoke bi_reset_recall bi_recall_write_wait bi_response_order \
   bi_evict_outstanding bi_corner_cases bi_holder_classes bi_recall_outcomes \
-  bi_lock_reserve_after_refusal bi_lock_change_behind_evict bi_lock_recall_end bi_lock_unpin_backlog
+  bi_lock_reserve_after_refusal bi_lock_change_behind_evict bi_lock_recall_end bi_lock_unpin_backlog \
+  bi_lock_mark_cleared
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test but the early-answer

@@ -230,12 +230,64 @@ class bi_lock_unpin_backlog_test extends lam_bi_test;
   endtask
 endclass
 
+// A host that holds a line is marked by its timeout on another line, swept
+// across the cycle in which a FETCH_ADD of the held line is taken in, so
+// that in one case the owner is granted with the host, now marked, still in
+// its entry's mask. The FETCH_ADD misses, and the host is reset and its mark
+// cleared before its fill slot issues, which the specification allows.
+class bi_lock_mark_cleared_test extends lam_bi_test;
+  localparam int unsigned Timeout = 100;
+  localparam int unsigned Hold = 300;  // read latency of the changed line
+  localparam int unsigned Lead = 96;  // FETCH_ADD acceptance after the WRITE's, at offset 0
+
+  virtual task run();
+    begin_bi_test();
+    set_bi_timeout(Timeout);
+    for (int offset = 0; offset < 20; offset++) begin
+      line_t line = filter_line(0, 960 + 2 * offset);
+      line_t other = filter_line(0, 961 + 2 * offset);
+      lam_probe write;
+      lam_probe change;
+      int unsigned reads;
+      share(0, line);
+      share(0, other);
+      reads = count_of(line, "ar");
+      env.mem.read_latency_lines[line] = Hold;
+
+      env.hosts[0].ack_never = 1'b1;
+      env.copies.mark(0, "answers no BI on purpose");
+      write = issue(2, write_req(other, random_data()));
+      while (!write.accepted) step();
+      change = issue_at(1, fetch_add_req(line, 0, 1), write.accept_cycle + Lead + offset);
+      wait_count(line, "ar", reads + 1, 2 * Hold);
+      wait_done(write, Hold);
+      expect_unresp(8'h01, $sformatf("offset %0d: host 0 timed out", offset));
+      env.hosts[0].ack_never = 1'b0;
+      env.hosts[0].host_reset();
+      clear_unresp(8'h01);
+      check(!change.responded, $sformatf("offset %0d: FETCH_ADD of line 0x%0h answered before the mark was cleared",
+                                         offset, line));
+      wait_done(change, 2 * Hold);
+      env.mem.read_latency_lines.delete(line);
+      note("FETCH_ADD acceptance less WRITE acceptance", int'(change.accept_cycle) - int'(write.accept_cycle));
+
+      // The mask kept the host, so the line goes back to the filter with it.
+      // Its EVICT takes it out, so that the WRITE below sends it no BI.
+      send(0, evict_req(line));
+      wait_quiet();
+      clear_log(ERR_BI_TIMEOUT);
+      write_all('{line, other});
+    end
+  endtask
+endclass
+
 function automatic lam_test create_bi_lock_test(string name);
   case (name)
     "bi_lock_reserve_after_refusal": begin bi_lock_reserve_after_refusal_test t = new(); return t; end
     "bi_lock_change_behind_evict": begin bi_lock_change_behind_evict_test t = new(); return t; end
     "bi_lock_recall_end": begin bi_lock_recall_end_test t = new(); return t; end
     "bi_lock_unpin_backlog": begin bi_lock_unpin_backlog_test t = new(); return t; end
+    "bi_lock_mark_cleared": begin bi_lock_mark_cleared_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
