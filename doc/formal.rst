@@ -466,6 +466,17 @@ copy of the design, on the default build at seed 11:
 The part of ``grant_needs_way_a`` that concerns a marked host, and
 ``bi_ask_bound_a``, were not run against a fault of their own.
 
+With these assertions bound, the following tests passed on the default build
+at seed 11 with no assertion failure in their logs: ``bi_self``,
+``bi_write_eight_holders``, ``bi_reserve_behind_write``,
+``bi_evict_outstanding``, ``bi_corner_cases``, ``bi_holder_classes``,
+``bi_set_pinned``, ``bi_recalling_line``, ``bi_random``,
+``target_read_s_hit``, ``target_read_s_stream``, ``target_hit_latency``,
+``target_hot_line``, ``one_line_eight_hosts``, ``bi_lock_recall_end``,
+``bi_lock_reserve_after_refusal``, ``bi_lock_change_behind_evict``,
+``bi_lock_unpin_backlog`` and ``bi_lock_mark_cleared``. The other tests of
+the suite were not run with them.
+
 What is not proved here:
 
 * That a reservation or a recall ends, and that the tracker reports done.
