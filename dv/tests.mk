@@ -99,7 +99,9 @@ DV_TESTS := \
   bi_evict_outstanding bi_corner_cases bi_holder_classes bi_recall_outcomes \
   bi_reset_rules bi_non_changing bi_extent_recall bi_timeout_cycles bi_mark_rules bi_counters \
   bi_ack_same_cycle bi_registers_off bi_evict_no_fold bi_marked_latency \
-  bi_walk_adjacent_sets
+  bi_walk_adjacent_sets \
+  bi_lock_reserve_after_refusal bi_lock_change_behind_evict bi_lock_recall_end bi_lock_unpin_backlog \
+  bi_lock_mark_cleared
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test but the early-answer
