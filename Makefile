@@ -41,15 +41,24 @@ VERILATOR_WAIVERS := rtl/build/verilator_waivers.vlt
 # get a known value.
 SLANG_FLAGS := -Wextra -Werror -Wno-case-redundant-default
 
+# The builds are linted side by side, each as a target of its own.
+# Verilator's data-flow optimisation took half of every lint run and adds no
+# check, because lint's warnings come from the passes before it.
+LINT_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+LINT_VERILATOR_FLAGS := --lint-only --quiet -Wall -fno-dfg
+LINT_TARGETS := $(addprefix lint-build-,$(BUILDS))
+
 lint:
 	@command -v $(VERILATOR) >/dev/null || { echo "lint: $(VERILATOR) not found" >&2; exit 1; }
 	@command -v $(SLANG) >/dev/null || { echo "lint: $(SLANG) not found" >&2; exit 1; }
 	@test -n "$(BUILDS)" || { echo "lint: no build lists in rtl/build" >&2; exit 1; }
-	@set -e; for build in $(BUILDS); do \
-	  echo "lint: $$build"; \
-	  $(VERILATOR) --lint-only --quiet -Wall --top-module $(TOP) $(VERILATOR_WAIVERS) -F rtl/build/$$build.f; \
-	  $(SLANG) $(SLANG_FLAGS) --top $(TOP) -q -F rtl/build/$$build.f; \
-	done
+	@$(MAKE) --no-print-directory --output-sync=target -j$(LINT_JOBS) $(LINT_TARGETS)
+
+.PHONY: $(LINT_TARGETS)
+$(LINT_TARGETS): lint-build-%:
+	@echo "lint: $*"
+	@$(VERILATOR) $(LINT_VERILATOR_FLAGS) --top-module $(TOP) --Mdir $(BUILD_DIR)/lint/$* $(VERILATOR_WAIVERS) -F rtl/build/$*.f
+	@$(SLANG) $(SLANG_FLAGS) --top $(TOP) -q -F rtl/build/$*.f
 
 # TEST
 test: sim-check
@@ -85,19 +94,26 @@ ifeq ($(FULL),1)
 FORMAL_TASKS += $(FORMAL_FULL_TASKS)
 endif
 
+# Two tasks or more run at once, up to the cores that nproc reports. Each
+# task is a target named unit.task, since make reads a colon as a rule.
+FORMAL_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+FORMAL_TARGETS := $(addprefix formal-task-,$(subst :,.,$(FORMAL_TASKS)))
+
 formal:
 	@command -v sby >/dev/null || { echo "formal: sby not found" >&2; exit 1; }
 	@mkdir -p $(BUILD_DIR)/formal
-	@for item in $(FORMAL_TASKS); do \
-	  unit=$${item%%:*}; task=$${item#*:}; \
-	  log=$(BUILD_DIR)/formal/$${unit}_$$task.log; \
-	  sby -f -d $(BUILD_DIR)/formal/$${unit}_$$task formal/$$unit.sby $$task > $$log 2>&1; \
-	  status=$$?; \
-	  if [ $$status -ne 0 ] || ! grep -q "DONE (PASS, rc=0)" $$log; then \
-	    tail -n 20 $$log >&2; echo "formal: $$item did not pass, see $$log" >&2; exit 1; \
-	  fi; \
-	  echo "formal: $$item passed in $$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log) s"; \
-	done
+	@$(MAKE) --no-print-directory --output-sync=target -j$(FORMAL_JOBS) $(FORMAL_TARGETS)
+
+.PHONY: $(FORMAL_TARGETS)
+$(FORMAL_TARGETS): formal-task-%:
+	@unit=$(basename $*); task=$(patsubst .%,%,$(suffix $*)); \
+	log=$(BUILD_DIR)/formal/$${unit}_$$task.log; \
+	sby -f -d $(BUILD_DIR)/formal/$${unit}_$$task formal/$$unit.sby $$task > $$log 2>&1; \
+	status=$$?; \
+	if [ $$status -ne 0 ] || ! grep -q "DONE (PASS, rc=0)" $$log; then \
+	  tail -n 20 $$log >&2; echo "formal: $$unit:$$task did not pass, see $$log" >&2; exit 1; \
+	fi; \
+	echo "formal: $$unit:$$task passed in $$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log) s"
 
 # MUTANTS
 mutants: sim-check
