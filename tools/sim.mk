@@ -2,8 +2,10 @@
 # The testbench make include runs its tests through these variables, so that
 # only this file names the simulator.
 SIM := poppy
-# One thread a run, since make runs the tests side by side.
-SIM_RUN = $(SIM) sim --threads 1 --build-threads 1
+SIM_PIN := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/sim_pin.sh
+# One thread a run, since make runs the tests side by side, and one core a
+# run while a core is free.
+SIM_RUN = $(SIM_PIN) $(SIM) sim --threads 1 --build-threads 1
 SIM_TOP_FLAG := --top
 SIM_SEED_FLAG := --seed
 SIM_DEFINE_FLAG := +define+
