@@ -94,8 +94,8 @@ ifeq ($(FULL),1)
 FORMAL_TASKS += $(FORMAL_FULL_TASKS)
 endif
 
-# Two tasks or more run at once, up to the cores that nproc reports. Each
-# task is a target named unit.task, since make reads a colon as a rule.
+# The tasks run side by side, as many at once as nproc reports cores. Each
+# is a target named unit.task, because make would read a colon as a rule.
 FORMAL_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 FORMAL_TARGETS := $(addprefix formal-task-,$(subst :,.,$(FORMAL_TASKS)))
 
