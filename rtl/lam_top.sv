@@ -218,7 +218,8 @@ module lam_top
         .slice_hport_bi          (host_bi[host]),
         .hport_slice_bi_ready    (host_bi_ready[host]),
         .hport_slice_bi_ack_valid(host_bi_ack_valid[host]),
-        .hport_slice_bi_ack      (host_bi_ack[host])
+        .hport_slice_bi_ack      (host_bi_ack[host]),
+        .csr_hport_unresp        (csr_slice_unresp[host])
     );
   end
 

@@ -52,7 +52,8 @@ module lam_hport_chk
     input lam_bi_t       [NUM_SLICES-1:0]                    slice_hport_bi,
     input logic          [NUM_SLICES-1:0]                    hport_slice_bi_ready,
     input logic          [NUM_SLICES-1:0]                    hport_slice_bi_ack_valid,
-    input lam_bi_id_t    [NUM_SLICES-1:0]                    hport_slice_bi_ack
+    input lam_bi_id_t    [NUM_SLICES-1:0]                    hport_slice_bi_ack,
+    input logic                                              csr_hport_unresp
 );
 
   default clocking @(posedge clk);
@@ -254,8 +255,17 @@ module lam_hport_chk
   end
 
   // BI OUTPUT
+  // A BI is held until it is taken or its host is marked, and is never
+  // presented again after either. A marked host's port presents and loads
+  // nothing.
   bi_held_a :
-  assert property (bi_valid && !bi_ready |=> bi_valid && $stable(bi));
+  assert property (bi_valid && !bi_ready |=> (bi_valid && $stable(bi)) || csr_hport_unresp);
+
+  bi_presented_until_taken_a :
+  assert property (bi_valid |-> $past(bi_valid && !bi_ready) || $past(hport_slice_bi_ready != '0));
+
+  bi_quiet_while_marked_a :
+  assert property (csr_hport_unresp |-> !bi_valid && hport_slice_bi_ready == '0);
 
   bi_one_slice_a :
   assert property ($onehot0(hport_slice_bi_ready));
@@ -361,5 +371,6 @@ bind lam_hport lam_hport_chk #(
     .slice_hport_bi          (slice_hport_bi),
     .hport_slice_bi_ready    (hport_slice_bi_ready),
     .hport_slice_bi_ack_valid(hport_slice_bi_ack_valid),
-    .hport_slice_bi_ack      (hport_slice_bi_ack)
+    .hport_slice_bi_ack      (hport_slice_bi_ack),
+    .csr_hport_unresp        (csr_hport_unresp)
 );

@@ -1,4 +1,4 @@
-// Host port: ingress queues per slice, request-buffer counts, tags and the response merge.
+// Host port: ingress queues per slice, request-buffer counts, tags, and the response and BI merges.
 module lam_hport
   import lam_pkg::*;
   import lam_lcache_pkg::*;
@@ -51,7 +51,8 @@ module lam_hport
     input  lam_bi_t    [NUM_SLICES-1:0] slice_hport_bi,
     output logic       [NUM_SLICES-1:0] hport_slice_bi_ready,
     output logic       [NUM_SLICES-1:0] hport_slice_bi_ack_valid,
-    output lam_bi_id_t [NUM_SLICES-1:0] hport_slice_bi_ack
+    output lam_bi_id_t [NUM_SLICES-1:0] hport_slice_bi_ack,
+    input  logic                        csr_hport_unresp   // this host's BI_UNRESP bit
 );
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -434,8 +435,12 @@ module lam_hport
     end
 
     // OUTPUT REGISTER
-    // The two slices take turns, as for responses.
-    assign bi_load_ok = bi_open_q && (!bi_valid_q || bi_ready);
+    // The two slices take turns, as for responses. The host's mark acts on
+    // the BI output as a reset does. The BI held here is dropped in the
+    // mark's first cycle, because its pair ends with the mark, and nothing
+    // is loaded until the bit is cleared. A host reset after the mark can
+    // then never take a BI of an ended pair and answer it after the clear.
+    assign bi_load_ok = bi_open_q && !csr_hport_unresp && (!bi_valid_q || bi_ready);
 
     always_comb begin
       bi_take = '0;
@@ -455,7 +460,9 @@ module lam_hport
         bi_valid_q <= 1'b0;
         bi_turn_q  <= 1'b0;
       end else begin
-        if (bi_load_ok) begin
+        if (csr_hport_unresp) begin
+          bi_valid_q <= 1'b0;
+        end else if (bi_load_ok) begin
           bi_valid_q <= |bi_take;
         end
         if (|bi_take) begin
@@ -471,6 +478,7 @@ module lam_hport
     end
 
     assign hport_slice_bi_ready = bi_take;
+    assign bi_valid = bi_valid_q && !csr_hport_unresp;
 
     // BI_ACK INPUT
     assign bi_ack_take = bi_ack_valid && bi_open_q;
@@ -505,11 +513,11 @@ module lam_hport
 
     logic unused_bi;
 
+    assign bi_valid = 1'b0;
     assign unused_bi = ^{bi_ready, bi_ack_valid, bi_ack, slice_hport_bi_valid, slice_hport_bi,
-                         bi_ack_valid_q};
+                         bi_valid_q, bi_ack_valid_q, csr_hport_unresp};
   end
 
-  assign bi_valid = bi_valid_q;
   assign bi = bi_q;
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_ack_payload
