@@ -70,7 +70,6 @@ module lam_bi_trk_chk
   localparam logic SLICE_BIT_VALUE = SLICE_ID[0];
   localparam logic [BACKLOG_W-1:0] BACKLOG_MAX = '1;
   localparam longint TIMEOUT_STAGES = 2;
-  localparam longint TIMEOUT_QUEUE = longint'(SOURCES);
 
   typedef logic [HOSTS-1:0] host_mask_t;
 
@@ -146,7 +145,9 @@ module lam_bi_trk_chk
   assign marked = csr_unresp | own_mark_q;
 
   // BI_ACKS THAT MUST MATCH
-  // Decoded here from the identifier, apart from the tracker's own match.
+  // Decoded here from the identifier, apart from the tracker's own match. A
+  // host's pairs end with the first cycle of its mark, so a BI_ACK in that
+  // cycle still answers one.
   always_comb begin
     ack_end = '0;
     ack_expected = '0;
@@ -158,7 +159,7 @@ module lam_bi_trk_chk
       ack_known[host] = (hport_slice_bi_ack[host].slice == SLICE_BIT_VALUE)
           && (int'(hport_slice_bi_ack[host].index)
               < (hport_slice_bi_ack[host].recall ? RECALL_SOURCES : LOCK_SOURCES));
-      if (hport_slice_bi_ack_valid[host] && ack_known[host] && !marked[host]
+      if (hport_slice_bi_ack_valid[host] && ack_known[host]
           && open_q[ack_source[host]][host] && sent_q[ack_source[host]][host]
           && (hport_slice_bi_ack[host].gen == gen_q[ack_source[host]])) begin
         ack_expected[host] = 1'b1;
@@ -256,6 +257,21 @@ module lam_bi_trk_chk
   ack_stray_rest_a :
   assert property (ack_stray == (hport_slice_bi_ack_valid & ~ack_expected));
 
+  // Once a host has been marked for a cycle, each of its BI_ACKs is a stray
+  // until a cycle after the mark is cleared.
+  host_mask_t marked_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marked_last_q <= '0;
+    end else begin
+      marked_last_q <= marked;
+    end
+  end
+
+  marked_ack_stray_a :
+  assert property ((hport_slice_bi_ack_valid & marked_last_q & ~ack_stray) == '0);
+
   timeout_of_open_pairs_a :
   assert property (timeout_hosts != '0
       |-> (timeout_hosts & ~open_q[timeout_source_q]) == '0
@@ -271,20 +287,88 @@ module lam_bi_trk_chk
   clear_only_marked_a :
   assert property (clear_hosts == (marked | timeout_hosts));
 
-  // TIMEOUT WINDOW
-  // A timeout comes no earlier than the timeout stages after its deadline,
-  // and every pair ends by then plus one cycle for each other source.
+  // TIMEOUT ORDER
+  // A use is due in the cycle after its deadline, T cycles after its
+  // request, if it has not ended by then. The timeout stage takes one due
+  // use a cycle, the first after the last one taken in source order, and
+  // times out its open pairs in the next cycle. The model below gives the
+  // cycle and source of every timeout, so each is checked exactly.
+  logic       [ SOURCES-1:0] use_busy_q;
+  logic       [ SOURCES-1:0] due_q;
+  logic       [ SOURCES-1:0] use_end;
+  logic       [ SOURCES-1:0] deadline_now;
+  logic       [ SOURCES-1:0] take;
+  logic                      take_valid;
+  logic       [SOURCE_W-1:0] take_source;
+  logic       [SOURCE_W-1:0] last_taken_q;
+  logic                      timeout_due_q;
+  logic       [SOURCE_W-1:0] timeout_due_source_q;
+  host_mask_t                timeout_expected;
+
+  always_comb begin
+    logic found_after;
+    take = '0;
+    take_source = '0;
+    found_after = 1'b0;
+    for (int source = 0; source < SOURCES; source++) begin
+      use_end[source] = use_busy_q[source] && (open_q[source] == '0);
+      deadline_now[source] = use_busy_q[source]
+          && (cycle_q == asked_cycle_q[source] + longint'(timeout_cycles_q[source]));
+    end
+    for (int source = SOURCES - 1; source >= 0; source--) begin
+      if (due_q[source] && source > int'(last_taken_q)) begin
+        take_source = SOURCE_W'(source);
+        found_after = 1'b1;
+      end
+    end
+    for (int source = SOURCES - 1; source >= 0; source--) begin
+      if (due_q[source] && !found_after) begin
+        take_source = SOURCE_W'(source);
+      end
+    end
+    take_valid = (due_q != '0);
+    if (take_valid) begin
+      take[take_source] = 1'b1;
+    end
+    timeout_expected = '0;
+    if (timeout_due_q && use_busy_q[timeout_due_source_q]) begin
+      timeout_expected = open_q[timeout_due_source_q] & ~ack_end[timeout_due_source_q] & ~marked;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      use_busy_q <= '0;
+      due_q <= '0;
+      last_taken_q <= '0;
+      timeout_due_q <= 1'b0;
+      timeout_due_source_q <= '0;
+    end else begin
+      use_busy_q <= request | (use_busy_q & ~use_end);
+      due_q <= (due_q | deadline_now) & ~take & use_busy_q & ~use_end;
+      timeout_due_q <= take_valid;
+      if (take_valid) begin
+        last_taken_q <= take_source;
+        timeout_due_source_q <= take_source;
+      end
+    end
+  end
+
+  use_busy_exact_a :
+  assert property (busy_q == use_busy_q);
+
+  timeout_stage_exact_a :
+  assert property (timeout_valid_q == timeout_due_q
+      && (!timeout_due_q || timeout_source_q == timeout_due_source_q));
+
+  timeout_exact_a :
+  assert property (timeout_hosts == timeout_expected);
+
+  // The spec's bound, which the model above implies.
   timeout_not_early_a :
   assert property (timeout_hosts != '0
       |-> cycle_q >= asked_cycle_q[timeout_source_q]
           + longint'(timeout_cycles_q[timeout_source_q]) + TIMEOUT_STAGES);
-
-  for (genvar source = 0; source < SOURCES; source++) begin : gen_source
-    pair_ends_in_time_a :
-    assert property (open_q[source] != '0
-        |-> cycle_q <= asked_cycle_q[source] + longint'(timeout_cycles_q[source])
-            + TIMEOUT_STAGES + TIMEOUT_QUEUE);
-  end
 
   // BIS TO THE PORTS
   for (genvar host = 0; host < HOSTS; host++) begin : gen_host

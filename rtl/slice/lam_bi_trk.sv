@@ -272,9 +272,11 @@ module lam_bi_trk
     end
   end
 
-  // The picks never name a source past the last recall slot. The reads are
-  // still gated by the range, so that none passes the end of an array and
-  // the netlist has no value left open for the equivalence proof.
+  // The picks never name a source past the last recall slot. The load and
+  // timeout reads are still gated by the range, so that neither passes the
+  // end of an array and the netlist has no value left open for the
+  // equivalence proof. The BI_ACK decode below does read past the arrays
+  // for an unknown identifier, and ack_known masks what it reads.
   assign load_in_range = int'(load_source_q) < SOURCES;
   assign load_push = load_valid_q && !clear_hosts[load_host_q];
   assign load_bi.line = load_in_range ? line_q[load_source_q] : '0;
@@ -343,7 +345,10 @@ module lam_bi_trk
 
   // BI_ACK MATCH
   // A BI_ACK answers a pending pair of its host whose BI the port has taken,
-  // with the source's current generation. Anything else is a stray.
+  // with the source's current generation. Anything else is a stray. A mark
+  // clears the host's pairs at the end of its first cycle, so a BI_ACK that
+  // the port took in the cycle before the mark still answers its pair, and
+  // every later one of the marked host is a stray.
   logic       [HOSTS-1:0][SOURCE_W-1:0] ack_source;
   host_mask_t                           ack_known;
   host_mask_t                           ack_queued;
@@ -374,7 +379,7 @@ module lam_bi_trk
 
     assign ack_match[host] = hport_slice_bi_ack_valid[host] && ack_known[host]
         && pend_q[ack_source[host]][host] && (gen_q[ack_source[host]] == ack.gen)
-        && !ack_queued[host] && !marked[host];
+        && !ack_queued[host];
     assign ack_stray[host] = hport_slice_bi_ack_valid[host] && !ack_match[host];
   end
 
