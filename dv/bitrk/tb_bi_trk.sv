@@ -118,6 +118,18 @@ module tb_bi_trk;
   host_mask_t                    own_mark;
   host_mask_t                    stray_last;
   host_mask_t                    unresp_last;
+
+  // timeout stage: uses busy in the tracker, uses due for their timeout, the
+  // last source taken, the source taken in the cycle before and the hosts
+  // whose timeout shows at the next edge
+  bit                            use_busy          [BI_SOURCES];
+  bit                            due               [BI_SOURCES];
+  bit                            requested         [BI_SOURCES];
+  int unsigned                   last_taken;
+  bit                            stage_valid;
+  int unsigned                   stage_source;
+  host_mask_t                    timeout_expected;
+  int unsigned                   timeout_source;
   bit                            line_busy         [logic        [LINE_ADDR_W-1:0]];
 
   // counts
@@ -176,7 +188,15 @@ module tb_bi_trk;
       gen[source] = 1'b0;
       open[source] = '0;
       sent[source] = '0;
+      use_busy[source] = 1'b0;
+      due[source] = 1'b0;
+      requested[source] = 1'b0;
     end
+    last_taken = 0;
+    stage_valid = 1'b0;
+    stage_source = 0;
+    timeout_expected = '0;
+    timeout_source = 0;
     line_busy.delete();
     own_mark = '0;
     stray_last = '0;
@@ -198,10 +218,16 @@ module tb_bi_trk;
   // REFERENCE STEP
   // Runs at every edge on the values of the cycle that ends there. Outputs
   // first, which report the tracker's decisions of the cycle before, then
-  // the inputs and port handshakes of this cycle.
+  // the inputs and port handshakes of this cycle. The timeout stage is
+  // modelled source by source, so every timeout is expected in exactly one
+  // cycle with exactly its hosts.
   always @(posedge clk) begin
-    host_mask_t marked;
-    host_mask_t strays;
+    host_mask_t  marked;
+    host_mask_t  strays;
+    bit          use_end     [BI_SOURCES];
+    bit          deadline_now[BI_SOURCES];
+    bit          take_valid;
+    int unsigned take_source;
     cycle++;
     if (rst_n && reference_on) begin
       seen_sent += longint'(bi_evt_sent);
@@ -209,43 +235,34 @@ module tb_bi_trk;
       seen_strays += longint'(bi_evt_stray);
 
       // timeout of the cycle before
+      if (bi_csr_timeout != timeout_expected) begin
+        fail($sformatf("timeout of hosts %b, hosts %b of source %0d expected", bi_csr_timeout,
+                       timeout_expected, timeout_source));
+      end
       if (bi_csr_timeout != '0) begin
-        automatic int found = -1;
         if (!phase.timeouts_allowed) fail("timeout in a phase where every host answers in time");
-        for (int source = 0; source < BI_SOURCES; source++) begin
-          if (outstanding[source] && !ended[source] && open[source] != '0
-              && {line[source], 6'b0} == bi_csr_err.addr[LINE_ADDR_W+5:0]) begin
-            found = source;
-          end
-        end
         if (!bi_csr_err_valid || bi_csr_err.cls != ERR_BI_TIMEOUT) begin
           fail("timeout without its error record");
-        end else if (found < 0) begin
-          fail($sformatf(
-               "timeout of hosts %b names line %h of no source with open pairs",
-               bi_csr_timeout,
-               bi_csr_err.addr
-               ));
         end else begin
-          if (open[found] != bi_csr_timeout) begin
-            fail($sformatf(
-                 "source %0d timed out hosts %b, open pairs %b", found, bi_csr_timeout, open[found]
-                 ));
+          if ({line[timeout_source], 6'b0} != bi_csr_err.addr[LINE_ADDR_W+5:0]) begin
+            fail($sformatf("timeout record names line %h, source %0d has line %h", bi_csr_err.addr,
+                           timeout_source, line[timeout_source]));
           end
-          if (cycle - 1 < asked_cycle[found] + longint'(timeout_of[found] + TIMEOUT_STAGES)) begin
+          if (cycle - 1 < asked_cycle[timeout_source]
+              + longint'(timeout_of[timeout_source] + TIMEOUT_STAGES)) begin
             fail($sformatf(
                  "source %0d timed out early: asked %0d, timeout %0d",
-                 found,
-                 asked_cycle[found],
-                 timeout_of[found]
+                 timeout_source,
+                 asked_cycle[timeout_source],
+                 timeout_of[timeout_source]
                  ));
           end
           if (bi_csr_err.host != HOST_W'(lowest(bi_csr_timeout))) begin
             fail("timeout record names another host than the lowest");
           end
-          expected_timeouts += longint'($countones(bi_csr_timeout & open[found]));
-          open[found] = '0;
         end
+        expected_timeouts += longint'($countones(bi_csr_timeout));
+        open[timeout_source] = '0;
         for (int source = 0; source < BI_SOURCES; source++) begin
           open[source] &= ~bi_csr_timeout;
         end
@@ -261,21 +278,46 @@ module tb_bi_trk;
       end
       own_mark = (own_mark | bi_csr_timeout) & ~unresp_last;
 
+      // Uses that end, reach their deadline or are taken by the timeout
+      // stage in this cycle. A use is due from the cycle after its deadline
+      // until it is taken or ends, and the stage takes the first due use
+      // after the last one taken, in source order.
+      take_valid  = 1'b0;
+      take_source = 0;
+      for (int source = 0; source < BI_SOURCES; source++) begin
+        use_end[source] = use_busy[source] && (open[source] == '0);
+        deadline_now[source] = use_busy[source]
+            && (cycle == asked_cycle[source] + longint'(timeout_of[source]));
+        requested[source] = 1'b0;
+      end
+      for (int source = BI_SOURCES - 1; source >= 0; source--) begin
+        if (due[source] && source > int'(last_taken)) begin
+          take_valid  = 1'b1;
+          take_source = source;
+        end
+      end
+      if (!take_valid) begin
+        for (int source = BI_SOURCES - 1; source >= 0; source--) begin
+          if (due[source]) begin
+            take_valid  = 1'b1;
+            take_source = source;
+          end
+        end
+      end
+
       // done reports
       if (bi_lock_done_valid) check_done(int'(bi_lock_done_lock));
       if (bi_sfilt_recall_done_valid) check_done(LOCK_ENTRIES + int'(bi_sfilt_recall_done_slot));
 
-      // BI_ACKs, then marks
+      // BI_ACKs, then marks. A mark ends its host's pairs at the end of its
+      // first cycle, so a BI_ACK in that cycle still answers.
       marked = csr_unresp | own_mark;
       strays = '0;
       for (int host = 0; host < NUM_HOSTS; host++) begin
         if (hport_slice_bi_ack_valid[host]) begin
           automatic lam_bi_id_t  id = hport_slice_bi_ack[host];
           automatic int unsigned source = source_of(id);
-          if (id_known(
-                  id
-              ) && !marked[host] && open[source][host] && sent[source][host] &&
-                  id.gen == gen[source]) begin
+          if (id_known(id) && open[source][host] && sent[source][host] && id.gen == gen[source]) begin
             open[source][host] = 1'b0;
             acks_matched++;
           end else begin
@@ -287,6 +329,14 @@ module tb_bi_trk;
       stray_last = strays;
       for (int source = 0; source < BI_SOURCES; source++) begin
         open[source] &= ~marked;
+      end
+
+      // the timeout taken by the stage in the cycle before, shown at the
+      // next edge
+      timeout_expected = '0;
+      timeout_source = stage_source;
+      if (stage_valid && use_busy[stage_source]) begin
+        timeout_expected = open[stage_source];
       end
 
       // BIs taken by the ports
@@ -332,7 +382,19 @@ module tb_bi_trk;
             marked);
       end
 
-      // ends and deadlines
+      // timeout stage state for the next cycle
+      for (int source = 0; source < BI_SOURCES; source++) begin
+        due[source] = (due[source] || deadline_now[source]) && !(take_valid && take_source == source)
+            && use_busy[source] && !use_end[source];
+        use_busy[source] = requested[source] || (use_busy[source] && !use_end[source]);
+      end
+      stage_valid = take_valid;
+      if (take_valid) begin
+        stage_source = take_source;
+        last_taken   = take_source;
+      end
+
+      // ends
       for (int source = 0; source < BI_SOURCES; source++) begin
         if (outstanding[source] && !ended[source] && open[source] == '0) begin
           ended[source] = 1'b1;
@@ -343,11 +405,6 @@ module tb_bi_trk;
           fail($sformatf("source %0d ended at %0d and is not reported", source, ended_cycle[source]
                ));
           ended_cycle[source] = cycle;
-        end
-        if (open[source] != '0 && cycle > asked_cycle[source]
-            + longint'(timeout_of[source] + TIMEOUT_STAGES + BI_SOURCES + 2)) begin
-          fail($sformatf("source %0d holds pairs %b past its timeout", source, open[source]));
-          asked_cycle[source] = cycle;
         end
       end
     end
@@ -377,6 +434,7 @@ module tb_bi_trk;
     timeout_of[source] = (csr_bi_timeout == '0) ? 1 : int'(csr_bi_timeout);
     open[source] = hosts & ~marked;
     sent[source] = '0;
+    requested[source] = 1'b1;
     requests_made++;
     if (open[source] == '0) empty_requests++;
   endtask
@@ -392,12 +450,17 @@ module tb_bi_trk;
 
   // CSR
   // The unresponsive register as the registers keep it: set by a timeout of
-  // either slice, cleared by software.
+  // either slice, cleared by software. Timeouts are registered on entry
+  // first, so a host is marked two cycles after its timeout shows.
+  host_mask_t timeout_in_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      timeout_in_q <= '0;
       unresp_q <= '0;
     end else begin
-      unresp_q <= (unresp_q & ~unresp_clear) | bi_csr_timeout | other_mark;
+      timeout_in_q <= bi_csr_timeout | other_mark;
+      unresp_q <= (unresp_q & ~unresp_clear) | timeout_in_q;
     end
   end
 
