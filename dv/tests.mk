@@ -96,7 +96,8 @@ DV_TESTS := \
   target_read_s_hit target_read_s_stream bi_write_eight_holders bi_hot_line_readers \
   bi_recalling_line bi_late_ack bi_unresponsive_host bi_reserve_behind_write bi_self bi_set_pinned \
   bi_host_late_never bi_stray_ack bi_extent_revoke bi_reset_recall bi_recall_write_wait bi_response_order \
-  bi_evict_outstanding bi_corner_cases bi_holder_classes bi_recall_outcomes
+  bi_evict_outstanding bi_corner_cases bi_holder_classes bi_recall_outcomes \
+  bi_mark_presented bi_mark_other_slice
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test but the early-answer

@@ -24,6 +24,7 @@ package lam_test_pkg;
   `include "lam_tests_bi_targets.svh"
   `include "lam_tests_bi.svh"
   `include "lam_tests_bi_cover.svh"
+  `include "lam_tests_bi_mark.svh"
 
   function automatic lam_test create_test(string name);
     case (name)
@@ -93,6 +94,7 @@ package lam_test_pkg;
     if (t == null) t = create_bi_target_test(name);
     if (t == null) t = create_bi_test(name);
     if (t == null) t = create_bi_cover_test(name);
+    if (t == null) t = create_bi_mark_test(name);
     if (t == null && name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_early") begin
       t = create_test(name.substr(0, name.len() - 7));
       if (t != null) t.early_memory = 1'b1;
