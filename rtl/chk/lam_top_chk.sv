@@ -50,9 +50,10 @@ module lam_top_chk
   endclocking
 
   // RESET
-  // Checked with the raw reset, so these hold while it is asserted.
-  // Checked from the second edge in reset: a reset that is low from power-up
-  // has no falling edge in simulation, so the flops take it at the first edge.
+  // Checked with the synchronized reset, so these hold while it is
+  // asserted. Checked from its second edge low: a reset that is low from
+  // power-up has no falling edge in simulation, so the flops take it at the
+  // first edge.
   quiet_in_reset_a :
   assert property (@(posedge clk) !rst_sync_n [*2] |-> host_req_ready == '0 && host_rsp_valid == '0
       && bi_valid == '0 && bi_ack_ready == '0 && !apb_pready && !irq);

@@ -342,8 +342,9 @@ module lam_csr
   end
 
   // BACK-INVALIDATION REGISTERS
-  // Timeouts are registered on entry like the error records, so a host's
-  // BI_UNRESP bit, its log record and its interrupt appear in one cycle.
+  // Timeouts are registered on entry like the error records. The records
+  // pass one more register in the slice, so a host's BI_UNRESP bit is set a
+  // cycle before its log record and its interrupt.
   logic [BI_TIMEOUT_W-1:0] bi_timeout_q;
   logic [   NUM_HOSTS-1:0] unresp_q;
   logic [   NUM_HOSTS-1:0] unresp_set;
