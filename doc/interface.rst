@@ -129,7 +129,8 @@ the least significant end (``host_req[3]`` is host 3's request).
 
 The valid/ready channels follow the AXI rules: a transfer happens in a cycle
 with valid and ready high, valid never waits for ready, and a payload is held
-stable while valid is high and ready low. The trace has no ready.
+stable while valid is high and ready low. The one exception is a host's BI
+channel at the host's mark (see Unresponsive hosts). The trace has no ready.
 
 There is one clock and one reset. ``rst_n`` is asserted asynchronously and
 released through a synchronizer inside the block. While it is asserted all
@@ -242,8 +243,8 @@ the ports show.
        options
    * - Idle
      - No request accepted at a host port and not yet answered there, no BI
-       presented or waiting to be presented (a BI that a marked host leaves
-       untaken does not count), no BI pending its BI_ACK or timeout, no AXI
+       presented or waiting to be presented, no BI pending its BI_ACK or
+       timeout, no AXI
        transaction outstanding and no APB access in progress
 
 Host requests and responses
@@ -1410,24 +1411,30 @@ from cycle m + 1. While the host is marked:
 - Every BI still pending for it ends by cycle m, in both slices, as if
   answered, and the owners and recalls that waited for them go ahead. So one
   failed host costs one timeout, not one per line.
-- It gets no new BIs. The BIs queued for it in the slices are dropped. A BI
-  that its port already presents stays valid until it is taken, as the
-  valid/ready rules require, so the host can take at most one BI after the
-  mark, and its BI_ACK is a stray.
+- It gets no new BIs. The BIs queued for it in the slices are dropped, and
+  the mark acts on the port's BI output like a reset of it. A BI that the
+  port presents and the host has not taken by cycle m - 1 is withdrawn in
+  cycle m, and ``bi_valid`` stays low until the bit is cleared. This is the
+  one exception to the rule that a presented payload is held until it is
+  transferred. ``bi_ack_ready`` stays high.
 - Its bit is left out of the holders of every line, so no operation waits for
   it.
 - Its READ_S reserve no way and are answered with grant 0. This holds for
   every READ_S whose ``TR_OP`` record is on the trace port in cycle m + 9 or
   later. A READ_S whose record is earlier may still be granted.
-- Every BI_ACK it sends is a stray.
+- Every BI_ACK transferred in cycle m or later, while its bit is set, is a
+  stray. A BI_ACK is matched in the cycle after its transfer, so one
+  transferred in cycle m - 1 still answers a BI that is pending until cycle
+  m, as a BI of the slice that did not time the host out can be, and is not
+  a stray.
 
 The engine gives no guarantee about a marked host's copies. The host may keep
 and use a stale copy until software resets it. Software must reset the host
-before it clears the host's bit in BI_UNRESP. The BI that the port presented
-at the mark, if any, stays valid across that reset until the host takes it,
-so the host must have taken it before its reset, or its BI_ACK can still
-arrive after the bit is cleared. Such a BI_ACK is a stray, unless it names a
-BI then pending for the host, which would take it as its answer.
+before it clears the host's bit in BI_UNRESP. Every BI that the host can
+have taken was transferred before cycle m, so the reset forgets all of them
+(see Host rules), and after the clear the host answers only BIs sent after
+it. A late answer to a BI sent before the mark therefore cannot be taken as
+the answer to a later BI with the same identifier.
 
 After the bit is cleared by a write whose setup cycle is w, a READ_S of the
 host whose ``TR_OP`` record is on the trace port in cycle w + 10 or later may
