@@ -1142,7 +1142,18 @@ host queue is emptied. No further BI is sent to it, its bit is dropped from
 every holder mask as the mask is read, and its READ_S is not granted and
 reserves nothing. A BI_ACK whose identifier names no pending BI of that host
 that the port has taken (a late one, a stray one, or one with the old
-generation) is dropped, logged as ERR_BI_STRAY and counted.
+generation) is dropped, logged as ERR_BI_STRAY and counted. The mark clears
+the columns at the end of its first cycle, so a BI_ACK that the port took in
+the cycle before, which reaches the slice in that cycle, still answers its
+BI.
+
+Each host port takes its host's BI_UNRESP bit as well. While the bit is set
+the port presents no BI and loads none from the slices, and a BI waiting in
+its output register is dropped, as in reset. Every BI the host has taken was
+therefore taken before the mark, and the host's reset, which software must
+do before it clears the bit, forgets them all. A late answer to such a BI
+cannot arrive after the clear and be taken for a later BI whose source has
+come round to the same generation.
 
 Each slice sends at most one BI per cycle. The tracker picks a host in turn
 among those whose queue has room, counting the BI in the load stage, and

@@ -204,8 +204,10 @@ first review, and each row is added here with the change that fixes it.
      - High
      - BI identifiers carry a generation bit that flips with each use of
        the lock entry or slot. A host that times out is marked and gets no
-       further BIs, so at most one late BI_ACK per host can be in flight.
-     - Test ``bi_late_ack``
+       further BIs, and its port drops the BI it presents at the mark, so
+       once the host is reset and its mark cleared no late BI_ACK of an
+       earlier BI can arrive.
+     - Tests ``bi_late_ack`` and ``bi_mark_presented``
    * - R13
      - Host 3 posts to line A in cache entry e. e is evicted and refilled
        with line B before A's write response returns SLVERR. The failure
