@@ -540,7 +540,8 @@ Host ports and slice arbiter
 ----------------------------
 
 ``formal/lam_hport_formal.sv`` instantiates two ``lam_hport`` and one
-``lam_sarb``. The port takes its cap and reserve, and the arbiter its host
+``lam_sarb``. Host 0's port is built with ``LAM_BI``, and its BI and BI_ACK
+inputs and its BI_UNRESP bit are free. The port takes its cap and reserve, and the arbiter its host
 count, request-buffer size and reserve, as parameters whose defaults are the
 package's 96, 8, eight hosts and 256 entries. The harness models each slice as
 a store of the requests granted to it and not yet answered, and counts the
@@ -614,9 +615,19 @@ pool is reached with two hosts.
        its tag is free and the queue of its own slice has room, whatever the
        other slice's queue holds.
      - ``leave_with_room_a``
+   * - BI output (host 0)
+     - A presented BI stays valid and unchanged until it is taken or the
+       host is marked. A BI is presented only while it waits or after a
+       load from a slice, so one that was taken or dropped at the mark is
+       never presented again. While the host is marked the port presents
+       nothing and takes nothing from the slices, and it takes a BI only
+       from a slice that offers one.
+     - ``bi_held_a``, ``bi_presented_until_taken_a``,
+       ``bi_quiet_while_marked_a``, ``bi_take_offered_a``
 
 For the induction step the harness asserts that the response credits, the
 response buffers and the credit in flight add up to two per host and slice,
+that host 0's port holds no BI before its BI channel opens after reset,
 that the two queues of a slice hold the same number of requests, that each
 queue's write pointer is its read pointer plus its count, and, in
 ``tags``, that each outstanding tag is held in exactly one place: a queue, a
@@ -639,9 +650,9 @@ Not proved here:
   answers by tag, which is what ``answer_held_tag_m`` checks in simulation.
 * Progress of the arbiter, and the extent, cache-set and lock-set holds,
   which are left free.
-* The BI and BI_ACK channels. The harness builds the ports without
-  ``LAM_BI``, so the merge of the two slices' BIs and the steering of a
-  BI_ACK to its slice are checked only in simulation.
+* The rest of the BI and BI_ACK channels. The turns between the two
+  slices' BIs and the steering of a BI_ACK to its slice are checked only in
+  simulation, and only host 0's port has ``LAM_BI``.
 * That the request buffer has a free entry for a host below its reserve.
   The request-buffer proof shows that its reported frees match each host's
   entries, and this proof that the ports count an entry until its free is
@@ -1086,7 +1097,9 @@ Every size above meets this.
      - A pair is open no longer than its timeout plus the two timeout
        stages plus one cycle for each source, and no timeout comes before
        the timeout plus the two stages.
-     - ``pair_ends_in_time_a``, ``timeout_not_early_a``
+     - ``timeout_not_early_a``. In simulation ``timeout_stage_exact_a`` and
+       ``timeout_exact_a`` model the timeout stage's order and check the
+       cycle, source and hosts of every timeout exactly
    * - Done once
      - A done report comes only for an outstanding use that is not busy and
        has no open pair, and it ends the use, so a second report fails. A
@@ -1100,8 +1113,11 @@ Every size above meets this.
      - ``ack_match_exact_a``, ``old_gen_ack_dropped_a``, ``bi_fields_a``
    * - Marked hosts
      - No BI is offered to a marked host, and a BI the port takes is of an
-       open pair not yet sent.
-     - ``no_bi_to_marked_host_a``, ``bi_of_open_pair_a``
+       open pair not yet sent. A BI_ACK in the first cycle of its host's
+       mark still ends its open pair, and every BI_ACK of a host that was
+       marked in the cycle before is a stray.
+     - ``no_bi_to_marked_host_a``, ``bi_of_open_pair_a``,
+       ``ack_match_exact_a``, ``marked_ack_stray_a``
 
 The induction step needs these invariants, which the harness asserts as
 well:
@@ -1116,7 +1132,8 @@ well:
   generation, and no other BI is held. A queue and the load stage together
   hold no more than the queue depth.
 * A host that the tracker has marked has no pair, nothing queued and
-  nothing in the load stage.
+  nothing in the load stage, and a host that was marked in the cycle before
+  has no open pair.
 * The load stage, the timeout stage and the timeout pick's last choice name
   sources and hosts of the unit.
 * A busy source's deadline minus the cycle count equals its timeout minus
@@ -1130,8 +1147,9 @@ well:
 The first five are also concurrent assertions in ``lam_bi_trk_chk``
 (``unit_gen_a``, ``unit_own_mark_a``, ``use_state_a``, ``masks_apart_a``,
 ``bis_held_once_a``, ``queue_credit_a``, ``marked_host_empty_a``,
-``timeout_source_known_a``). The time invariants are in the harness only,
-and the checker checks the bound itself.
+``timeout_source_known_a``). The time invariants are in the harness only.
+The checker instead models the timeout stage, the uses due and the pick's
+turn, and checks the cycle, source and hosts of every timeout exactly.
 
 The prove tasks use k-induction over one step (smtbmc with Bitwuzla), so
 the properties hold at every depth for these sizes, and no bounded task is
@@ -1139,7 +1157,7 @@ needed. The ``cover_small`` task reaches, within 9 cycles of its 12, a done
 report of each kind, a matching BI_ACK, a timeout, a timeout in the cycle
 of a matching BI_ACK, a BI_ACK with the old generation for an open pair
 whose BI the port has taken, a pair ended by the tracker's own mark of its
-host, a full host queue and a timeout after the longest wait (the timeout
+host, a BI_ACK that matches in the first cycle of its host's mark, a full host queue and a timeout after the longest wait (the timeout
 plus one plus the source count).
 
 We checked the harness with deliberate test faults, each one line changed
@@ -1310,12 +1328,12 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
      - 12 s
    * - ``lam_hport`` ``cover_tags``
      - 2 host ports, cap 3, reserve 1, 4 entries, queues of 8
-     - Cover, 8 of 8 within 16 cycles
+     - Cover, 10 of 10 within 16 cycles
      - 416 s
      - 102 s
    * - ``lam_hport`` ``cover_flush``
      - 2 host ports, cap 4, reserve 2, 6 entries, queues of 8
-     - Cover, 10 of 10 within 16 cycles
+     - Cover, 12 of 12 within 16 cycles
      - 235 s
      - 66 s
    * - ``lam_mreq_wr`` ``prove``
@@ -1366,7 +1384,7 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
      - 19 s
    * - ``lam_bi_trk`` ``cover_small``
      - BI tracker, 2 lock and 2 recall sources, 2 hosts, 3-bit count
-     - Cover, 9 of 9 within 9 cycles
+     - Cover, 10 of 10 within 9 cycles
      - 15 s
      - 5 s
 
@@ -1394,6 +1412,15 @@ a time beside simulations, at a load near 30. The five rows of ``lam_bi_trk``
 are from one run of ``make formal`` with those five tasks, one at a time, at a
 load between 17 and 24. Tools were Yosys 0.69, SBY 0.68, Bitwuzla 0.8.2 and
 Yices 2.7.0.
+
+After a host's mark began to act on its port's BI output, and host 0's port
+in the ``lam_hport`` harness was built with ``LAM_BI``, the five
+``lam_bi_trk`` tasks and the four ``lam_hport`` tasks were run again, each
+with ``sby -f -d build/formal/<unit>_<task> formal/<unit>.sby <task>``, up
+to two at a time beside simulations. All passed, and the cover counts in the
+table are from that run. The wall times were 2, 4, 36, 29 and 3 s for
+``lam_bi_trk`` in the table's order, and 541, 19, 147 and 148 s for
+``lam_hport``. The times in the table are from the earlier runs.
 
 When these assertions were first bound, ``make test`` on the default build
 (seed 1) passed 63 of 64 runs. The one failure, ``lock_set_full`` (now

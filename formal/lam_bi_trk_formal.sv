@@ -235,7 +235,7 @@ module lam_bi_trk_formal
       ack_source[host] = id_source(ack[host]);
       bi_source[host]  = id_source(bi[host].id);
       ack_known[host]  = id_known(ack[host]);
-      if (ack_valid[host] && ack_known[host] && !marked[host]
+      if (ack_valid[host] && ack_known[host]
           && open_q[ack_source[host]][host] && sent_q[ack_source[host]][host]
           && (ack[host].gen == gen_q[ack_source[host]])) begin
         ack_expected[host] = 1'b1;
@@ -257,6 +257,9 @@ module lam_bi_trk_formal
     end
   end
 
+  // hosts marked in the cycle before
+  host_mask_t marked_last_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding_q <= '0;
@@ -264,7 +267,9 @@ module lam_bi_trk_formal
       open_q <= '0;
       sent_q <= '0;
       own_mark_q <= '0;
+      marked_last_q <= '0;
     end else begin
+      marked_last_q <= marked;
       outstanding_q <= (outstanding_q | request) & ~done;
       gen_q <= gen_q ^ request;
       open_q <= open_next;
@@ -376,8 +381,11 @@ module lam_bi_trk_formal
       assert (clear_hosts == (marked | timeout_hosts));
 
       // a BI_ACK ends a pair only with the source's current generation,
-      // once the port has taken the BI
+      // once the port has taken the BI, also in the first cycle of its
+      // host's mark, and every BI_ACK of a host marked in the cycle before
+      // is a stray
       assert (ack_match == ack_expected);
+      assert ((ack_valid & marked_last_q & ack_match) == '0);
 
       // a done report comes once a use, when nothing is unsent or pending,
       // and a use whose pairs have ended waits for its report
@@ -501,6 +509,11 @@ module lam_bi_trk_formal
           assert (queue_count[host] == '0);
           assert (!(load_valid && (int'(load_host) == host)));
         end
+        if (marked_last_q[host]) begin
+          for (int source = 0; source < SOURCES; source++) begin
+            assert (!open_q[source][host]);
+          end
+        end
         for (int source = 0; source < SOURCES; source++) begin
           assert (places[source][host] == ((pend[source][host] && !sent_q[source][host]) ? 2'd1 : 2'd0));
           if (own_mark_q[host]) begin
@@ -522,6 +535,7 @@ module lam_bi_trk_formal
              && sent_q[ack_source[0]][0] && (ack[0].gen != gen_q[ack_source[0]]));
       cover ((timeout_hosts != '0) && (ack_match != '0));
       cover ((mark_end[0] != '0) && (unresp == '0));
+      cover (ack_match[0] && unresp[0] && !marked_last_q[0]);
       cover (queue_count[0] == QUEUE_COUNT_W'(QUEUE_DEPTH));
       cover ((timeout_hosts != '0)
              && (int'(age_q[timeout_source]) == int'(limit_q[timeout_source]) + 1 + SOURCES));

@@ -35,7 +35,15 @@ module lam_hport_formal
     // slice responses and request-buffer frees
     input logic          [HOSTS-1:0][NUM_SLICES-1:0] rsp_valid,
     input lam_host_rsp_t [HOSTS-1:0][NUM_SLICES-1:0] rsp,
-    input logic          [HOSTS-1:0][NUM_SLICES-1:0] free
+    input logic          [HOSTS-1:0][NUM_SLICES-1:0] free,
+
+    // BI channel of host 0, the one port built with LAM_BI
+    input logic                         bi_ready,
+    input logic        [NUM_SLICES-1:0] slice_bi_valid,
+    input lam_bi_t     [NUM_SLICES-1:0] slice_bi,
+    input logic                         bi_ack_valid,
+    input lam_bi_ack_t                  bi_ack,
+    input logic                         unresp
 );
 
   // RESET
@@ -85,9 +93,19 @@ module lam_hport_formal
   logic           [     HOSTS-1:0][NUM_SLICES-1:0][           1:0][TAG_W-1:0] rsp_tag;
   logic           [NUM_SLICES-1:0][    POOL_W-1:0]                            pool;
 
+  logic                     bi_valid;
+  lam_bi_t                  bi;
+  logic    [NUM_SLICES-1:0] slice_bi_ready;
+  logic                     bi_open;
+  logic                     bi_held;
+
   for (genvar host = 0; host < HOSTS; host++) begin : gen_host
+    logic                     host_bi_valid;
+    lam_bi_t                  host_bi;
+    logic    [NUM_SLICES-1:0] host_slice_bi_ready;
+
     lam_hport #(
-        .LAM_BI     (1'b0),
+        .LAM_BI     (host == 0),
         .QUEUE_DEPTH(QUEUE_DEPTH),
         .CAP        (CAP),
         .RESERVE    (RESERVE)
@@ -113,18 +131,27 @@ module lam_hport_formal
         .slice_hport_rsp         (rsp[host]),
         .hport_slice_rsp_credit  (credit[host]),
         .slice_hport_free        (free[host]),
-        .bi_valid                (),
-        .bi_ready                (1'b0),
-        .bi                      (),
-        .bi_ack_valid            (1'b0),
+        .bi_valid                (host_bi_valid),
+        .bi_ready                (host == 0 ? bi_ready : 1'b0),
+        .bi                      (host_bi),
+        .bi_ack_valid            (host == 0 ? bi_ack_valid : 1'b0),
         .bi_ack_ready            (),
-        .bi_ack                  ('0),
-        .slice_hport_bi_valid    ('0),
-        .slice_hport_bi          ('0),
-        .hport_slice_bi_ready    (),
+        .bi_ack                  (host == 0 ? bi_ack : '0),
+        .slice_hport_bi_valid    (host == 0 ? slice_bi_valid : '0),
+        .slice_hport_bi          (host == 0 ? slice_bi : '0),
+        .hport_slice_bi_ready    (host_slice_bi_ready),
         .hport_slice_bi_ack_valid(),
-        .hport_slice_bi_ack      ()
+        .hport_slice_bi_ack      (),
+        .csr_hport_unresp        (host == 0 ? unresp : 1'b0)
     );
+
+    if (host == 0) begin : gen_bi
+      assign bi_valid = host_bi_valid;
+      assign bi = host_bi;
+      assign slice_bi_ready = host_slice_bi_ready;
+      assign bi_open = hport.gen_bi.bi_open_q;
+      assign bi_held = hport.bi_valid_q;
+    end
 
     assign use_count[host] = hport.use_q;
     assign tag_busy[host] = hport.tag_busy_q;
@@ -456,9 +483,54 @@ module lam_hport_formal
     end
   end
 
+  // BI OUTPUT
+  // A BI is held until it is taken or the host is marked, is presented
+  // again after neither, and none is presented or loaded while the host is
+  // marked. The mark acts on the output like a reset of it.
+  logic    bi_wait_q;
+  lam_bi_t bi_last_q;
+  logic    bi_loaded_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bi_wait_q   <= 1'b0;
+      bi_loaded_q <= 1'b0;
+    end else begin
+      bi_wait_q   <= bi_valid && !bi_ready;
+      bi_loaded_q <= (slice_bi_ready != '0);
+    end
+    bi_last_q <= bi;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (bi_wait_q) begin
+        assert ((bi_valid && (bi == bi_last_q)) || unresp);
+      end
+      if (bi_valid) begin
+        assert (bi_wait_q || bi_loaded_q);
+      end
+      if (unresp) begin
+        assert (!bi_valid && (slice_bi_ready == '0));
+      end
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        if (slice_bi_ready[slice]) begin
+          assert (slice_bi_valid[slice]);
+        end
+      end
+
+      // for the induction step
+      if (!bi_open) begin
+        assert (!bi_held);
+      end
+    end
+  end
+
   // REACHABILITY
   always_comb begin
     if (rst_n) begin
+      cover (bi_wait_q && unresp && !bi_valid);
+      cover (bi_wait_q && bi_valid && bi_ready);
       cover (held[0][0] == CAP);
       cover (held[0][0] == CAP && held[1][0] == RESERVE - 1);
       cover (pool[0] == '0 && held[1][0] < RESERVE && grant[1][0]);

@@ -52,7 +52,7 @@ module lam_hport
     output logic       [NUM_SLICES-1:0] hport_slice_bi_ready,
     output logic       [NUM_SLICES-1:0] hport_slice_bi_ack_valid,
     output lam_bi_id_t [NUM_SLICES-1:0] hport_slice_bi_ack,
-    input  logic                        csr_hport_unresp   // this host's BI_UNRESP bit
+    input  logic                        csr_hport_unresp           // this host's BI_UNRESP bit
 );
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
