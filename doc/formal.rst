@@ -1191,6 +1191,8 @@ searched for.
      - age within the timeout
    * - The deadline is one cycle late
      - deadline
+   * - A BI_ACK in the first cycle of its host's mark is a stray
+     - ``ack_match == ack_expected``
 
 One more fault, a BI pushed into the queue of a host marked in that cycle,
 passed. The mark empties that queue in the same cycle, so the fault changes
@@ -1203,7 +1205,11 @@ with ``FORMAL_TASKS`` set to these tasks, one at a time, at a load between
 
 The new assertions of ``lam_bi_trk_chk`` were run with ``bitrk-test``
 (seeds 1 to 3) and with ``smoke`` and the BI tests of the default build
-(seed 1), and all passed.
+(seed 1), and all passed. The exact timeout model that later replaced the
+checker's window was run with ``bitrk-test`` (seeds 1 to 3) and the BI
+tests of the default build at seed 11. With a deadline taken a cycle late,
+or with a timeout stage that always takes the lowest due source, it failed
+``bitrk-test`` where the window and the unit testbench's old checks passed.
 
 Not checked here:
 
@@ -1464,6 +1470,10 @@ at that depth.
    * - ``lam_hport``
      - A request to one slice also waits for room in the other slice's
        queue
+     - ``prove_flush`` fails
+   * - ``lam_hport``
+     - The port keeps presenting and loading BIs while its host is marked
+       (three lines changed)
      - ``prove_flush`` fails
    * - ``lam_mreq_wr``
      - A slot may issue while an older slot of its line is busy
