@@ -75,11 +75,13 @@ class lam_bi_mark_test extends lam_bi_test;
   endfunction
 endclass
 
-// A host is marked while its port presents a BI, which it takes only after
-// its own reset, once its mark is cleared. Its lock entry then sends BIs
-// twice more, the second time to that host again with the same identifier.
-// The late answer to the first BI must not end the BI of the third use, and
-// the port drops the first BI at the mark, so the host never gets it.
+// A host is marked while its port presents a BI, then is reset and takes
+// BIs again before its mark is cleared. Its lock entry sends BIs twice
+// more, the second time to that host with the first BI's identifier. Were
+// the first BI still presented after the mark, the host would take it after
+// its reset and answer it late, and that answer would end the third use's
+// BI. The port must drop it at the mark, and the third use must wait for
+// the host's own answer.
 class bi_mark_presented_test extends lam_bi_mark_test;
   localparam int unsigned LateDelay = 2000;
 
