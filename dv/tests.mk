@@ -101,7 +101,8 @@ DV_TESTS := \
   bi_ack_same_cycle bi_registers_off bi_evict_no_fold bi_marked_latency \
   bi_walk_adjacent_sets \
   bi_lock_reserve_after_refusal bi_lock_change_behind_evict bi_lock_recall_end bi_lock_unpin_backlog \
-  bi_lock_mark_cleared
+  bi_lock_mark_cleared \
+  bi_mark_presented bi_mark_other_slice
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test but the early-answer
