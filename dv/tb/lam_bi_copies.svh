@@ -22,17 +22,11 @@ class lam_bi_copies;
   longint unsigned cycle;
   int unsigned errors;
 
-  // HOSTS THAT MAY BE MARKED
-  // A marked host may keep stale copies, so its copies are not checked. A
-  // host is counted as marked once a test sets it so, or once one of its BIs
-  // has gone unanswered, from its first cycle valid at the port, for
-  // TimeoutMargin cycles less than the timeout. The timeout starts when the
-  // BI is requested, which the port does not show, and a host that takes no
-  // BIs must be marked by its test.
-  localparam int unsigned TimeoutMargin = 64;
-  int unsigned bi_timeout = BI_TIMEOUT_RESET;
-  bit marked[NUM_HOSTS];
-  longint unsigned marked_cycle[NUM_HOSTS];
+  // MARKED HOSTS
+  // A marked host may keep stale copies, so a check of its copies is
+  // excused in the cycles in which the scoreboard has it marked, from the
+  // mark to the setup cycle of the write that clears it. A check that fails
+  // while the host may be marked waits there for a read of BI_UNRESP.
 
   // COPIES HELD, BY LINE
   logic [NUM_HOSTS-1:0] holders[line_t];
@@ -108,22 +102,18 @@ class lam_bi_copies;
     fail($sformatf("host %0d: %s", host, message));
   endfunction
 
-  function void mark(int unsigned host, string why = "set by the test");
-    if (marked[host]) return;
-    marked[host] = 1'b1;
-    marked_cycle[host] = cycle;
-    $display("[%0d] copies: host %0d counted as marked (%s), its copies are no longer checked", cycle, host, why);
-  endfunction
-
-  // After a software reset of the host, which forgets its BIs, and the
-  // clearing of its mark.
-  function void unmark(int unsigned host);
-    marked[host] = 1'b0;
+  // The host is reset and forgets the BIs it has not answered.
+  function void forget(int unsigned host);
     pending[host].delete();
   endfunction
 
-  function bit checked_host(int unsigned host);
-    return !marked[host];
+  function bit excused(int unsigned host, longint unsigned at);
+    return sb.mark_state(host, at) == 1;
+  endfunction
+
+  function void fail_unless_marked(int unsigned host, string message, longint unsigned at);
+    if (excused(host, at)) return;
+    sb.fail_unless_marked(host, {"copies: ", $sformatf("host %0d: %s", host, message)}, at);
   endfunction
 
   // TRACE
@@ -148,9 +138,9 @@ class lam_bi_copies;
     check_recent_drops(rec, cycle);
     if (!holders.exists(rec.line)) return;
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      if (holders[rec.line][h] && checked_host(h))
-        fail($sformatf("host %0d holds line 0x%0h (kept at %0d) at the %s record of host %0d tag %0d", h, rec.line,
-                       held[h][rec.line].cycle, rec.op.name(), rec.host, rec.tag));
+      if (holders[rec.line][h])
+        fail_unless_marked(h, $sformatf("holds line 0x%0h (kept at %0d) at the %s record of host %0d tag %0d", rec.line,
+                                        held[h][rec.line].cycle, rec.op.name(), rec.host, rec.tag), cycle);
     end
   endfunction
 
@@ -158,20 +148,20 @@ class lam_bi_copies;
   // answered, or its host marked, and its answer must lead the record.
   function void check_answers(lam_trace_t rec, longint unsigned cycle);
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      if (!checked_host(h)) continue;
       for (int i = 0; i < pending[h].size(); i++) begin
         if (pending[h][i].bi.line == rec.line && pending[h][i].cycle + RecordLead < cycle)
-          fail($sformatf("%s record of host %0d tag %0d on line 0x%0h while host %0d has not answered its BI taken at %0d",
-                         rec.op.name(), rec.host, rec.tag, rec.line, h, pending[h][i].cycle));
+          fail_unless_marked(h, $sformatf("%s record of host %0d tag %0d on line 0x%0h while the host has not answered its BI taken at %0d",
+                                          rec.op.name(), rec.host, rec.tag, rec.line, pending[h][i].cycle), cycle);
       end
     end
     if (!answered.exists(rec.line)) return;
     for (int i = 0; i < answered[rec.line].size(); i++) begin
       lam_bi_answered_t entry = answered[rec.line][i];
       if (entry.taken + RecordLead >= cycle) continue;
-      if (!entry.recall && entry.answered + AckToRecord > cycle && checked_host(entry.host))
-        fail($sformatf("%s record of host %0d tag %0d on line 0x%0h %0d cycles after host %0d answered its BI, %0d at least",
-                       rec.op.name(), rec.host, rec.tag, rec.line, cycle - entry.answered, entry.host, AckToRecord));
+      if (!entry.recall && entry.answered + AckToRecord > cycle)
+        fail_unless_marked(entry.host, $sformatf("%s record of host %0d tag %0d on line 0x%0h %0d cycles after the host answered its BI, %0d at least",
+                                                 rec.op.name(), rec.host, rec.tag, rec.line, cycle - entry.answered,
+                                                 AckToRecord), cycle);
       answered[rec.line].delete(i);
       i--;
     end
@@ -189,12 +179,13 @@ class lam_bi_copies;
   function void check_recent_drops(lam_trace_t rec, longint unsigned cycle);
     for (int h = 0; h < NUM_HOSTS; h++) begin
       lam_bi_held_t span;
-      if (!checked_host(h) || !last_held[h].exists(rec.line)) continue;
+      if (!last_held[h].exists(rec.line)) continue;
       span = last_held[h][rec.line];
       if (span.kept + SlotToRecord <= cycle && span.dropped + SlotToRecord > cycle
           && !(holders.exists(rec.line) && holders[rec.line][h]))
-        fail($sformatf("host %0d held line 0x%0h until %0d, %0d cycles before the %s record of host %0d tag %0d, when its slot had issued",
-                       h, rec.line, span.dropped, cycle - span.dropped, rec.op.name(), rec.host, rec.tag));
+        fail_unless_marked(h, $sformatf("held line 0x%0h until %0d, %0d cycles before the %s record of host %0d tag %0d, when its slot had issued",
+                                        rec.line, span.dropped, cycle - span.dropped, rec.op.name(), rec.host, rec.tag),
+                           cycle);
     end
   endfunction
 
@@ -211,12 +202,12 @@ class lam_bi_copies;
     for (int h = 0; h < NUM_HOSTS; h++) begin
       if (!old.host_mask[h] || value.host_mask[h]) continue;
       revoked[extent][h] = cycle;
-      if (!checked_host(h) || held[h].size() == 0) continue;
+      if (held[h].size() == 0) continue;
       void'(held[h].first(line));
       do begin
         if (extent_of_line(line) == extent)
-          fail($sformatf("host %0d still holds line 0x%0h when the write removing it from extent %0d completes", h,
-                         line, extent));
+          fail_unless_marked(h, $sformatf("still holds line 0x%0h when the write removing it from extent %0d completes",
+                                          line, extent), cycle);
       end while (held[h].next(line));
     end
   endfunction
@@ -242,13 +233,20 @@ class lam_bi_copies;
     last_held[host][line].kept = cycle;
     last_held[host][line].dropped = '1;
     if (!record.grant) fail_host(host, $sformatf("READ_S of line 0x%0h answered with grant, its record has none", line));
-    if (checked_host(host)) begin
+    begin
       longint unsigned now_changes = changes.exists(line) ? changes[line] : 0;
-      if (now_changes != record.changes)
-        fail_host(host, $sformatf("kept line 0x%0h, changed %0d times between its READ_S record at %0d and the response",
-                                  line, now_changes - record.changes, record.cycle));
+      if (now_changes != record.changes) begin
+        // excused only if the host was marked at the first change's record
+        longint unsigned first = cycle;
+        foreach (change_cycles[line][i]) begin
+          if (change_cycles[line][i] > record.cycle && change_cycles[line][i] < first) first = change_cycles[line][i];
+        end
+        fail_unless_marked(host, $sformatf("kept line 0x%0h, changed %0d times between its READ_S record at %0d and the response",
+                                           line, now_changes - record.changes, record.cycle), first);
+      end
       if (extent_removed(host, line, record.cycle))
-        fail_host(host, $sformatf("kept line 0x%0h after an extent write removed the host", line));
+        fail_unless_marked(host, $sformatf("kept line 0x%0h after an extent write removed the host", line),
+                           revoked[extent_of_line(line)][host]);
     end
 
     check = new();
@@ -339,15 +337,6 @@ class lam_bi_copies;
   // EVERY EDGE
   function void step(longint unsigned cycle);
     this.cycle = cycle;
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      if (marked[h] || pending[h].size() == 0) continue;
-      for (int i = 0; i < pending[h].size(); i++) begin
-        if (cycle - pending[h][i].shown + TimeoutMargin < bi_timeout) continue;
-        mark(h, $sformatf("BI of line 0x%0h unanswered %0d cycles after it was shown", pending[h][i].bi.line,
-                          cycle - pending[h][i].shown));
-        break;
-      end
-    end
     for (int i = 0; i < waiting.size(); i++) begin
       if (compare(waiting[i])) begin
         waiting.delete(i);
@@ -376,18 +365,22 @@ class lam_bi_copies;
                                         check.line, check.cycle, check.copy.poison != expected.poison ? "poison" : "data"));
       return 1'b1;
     end
-    if (checked_host(check.host)) begin
+    begin
       int unsigned missed = 0;
+      longint unsigned first = '1;
       reads_compared++;
       if (change_cycles.exists(check.line)) begin
         for (int i = 0; i < change_cycles[check.line].size(); i++) begin
-          if (change_cycles[check.line][i] > check.copy.since && change_cycles[check.line][i] <= check.cycle + SlotToRecord)
+          longint unsigned at = change_cycles[check.line][i];
+          if (at > check.copy.since && at <= check.cycle + SlotToRecord && !excused(check.host, at)) begin
             missed++;
+            if (at < first) first = at;
+          end
         end
       end
       if (missed > 0)
-        fail_host(check.host, $sformatf("read its copy of line 0x%0h at %0d after %0d changes that took effect since its READ_S record at %0d",
-                                        check.line, check.cycle, missed, check.copy.since));
+        fail_unless_marked(check.host, $sformatf("read its copy of line 0x%0h at %0d after %0d changes that took effect since its READ_S record at %0d",
+                                                 check.line, check.cycle, missed, check.copy.since), first);
     end
     return 1'b1;
   endfunction
@@ -405,8 +398,6 @@ class lam_bi_copies;
     foreach (pending[h]) pending[h].delete();
     answered.delete();
     waiting.delete();
-    foreach (marked[h]) marked[h] = 1'b0;
-    bi_timeout = BI_TIMEOUT_RESET;
   endfunction
 
   // Hosts read their copies up to the last cycle. Once no request or record

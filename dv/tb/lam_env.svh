@@ -53,8 +53,8 @@ class lam_env;
     end
     foreach (ctl.trace_valid[s]) begin
       if (!ctl.trace_valid[s]) continue;
-      copies.trace(s, ctl.trace[s], cycle);
       sb.trace(s, ctl.trace[s], cycle);
+      copies.trace(s, ctl.trace[s], cycle);
     end
     foreach (hosts[h]) hosts[h].sample(cycle);
     mem.sample(cycle);
@@ -65,8 +65,6 @@ class lam_env;
       sb.extent_write(extent, value, cycle);
       copies.extent_write(extent, value, cycle);
     end
-    if (port.psel && port.penable && port.pready && port.pwrite && !port.pslverr && port.paddr == REG_BI_TIMEOUT)
-      copies.bi_timeout = port.pwdata[BI_TIMEOUT_W-1:0] == 0 ? 1 : port.pwdata[BI_TIMEOUT_W-1:0];
     sb.step(cycle);
     copies.step(cycle);
   endfunction
@@ -174,6 +172,12 @@ class lam_env;
     mem.read_err_permille = 0;
     mem.write_err_permille = 0;
     wait_quiet();
+    // The checks that wait for the mark are settled by the last BI_UNRESP.
+    if (sb.bi) begin
+      logic [APB_DATA_W-1:0] unresp;
+      apb.read(REG_BI_UNRESP, unresp);
+      repeat (2) @(posedge ctl.clk);
+    end
     sb.final_check();
     if (read_back) begin
       foreach (mem.image_data[line]) lines.push_back(line);
@@ -208,6 +212,7 @@ class lam_env;
                           poison != int'(mem.image_poison[line]) ? "poison" : "data"));
     end
     copies.report();
+    if (sb.bi) sb.bi_report();
     $display("end: %0d requests checked, %0d records, %0d memory reads (%0d failed), %0d writes (%0d failed), %0d lines compared",
              sb.checked, sb.all_records[0] + sb.all_records[1], mem.reads_done[0] + mem.reads_done[1],
              mem.reads_failed, mem.writes_done[0] + mem.writes_done[1], mem.writes_failed, count);

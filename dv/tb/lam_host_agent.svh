@@ -380,7 +380,9 @@ class lam_host_agent;
   // answered. A test that keeps them breaks the host rules on purpose.
   function void host_reset(bit forget_bis = 1'b1);
     drop_all("host reset");
-    if (forget_bis) answers.delete();
+    if (!forget_bis) return;
+    answers.delete();
+    copies.forget(host);
   endfunction
 
   // RESET WITH THE ENGINE

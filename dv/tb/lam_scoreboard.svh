@@ -15,6 +15,7 @@ class lam_txn;
   longint unsigned present_cycle;
   longint unsigned response_cycle;
   bit may_refuse;  // READ_S: a condition that allows grant 0 held at some cycle
+  bit refuse_if_marked;  // READ_S: its host may have been marked while it was open
 endclass
 
 class lam_write_job;
@@ -112,7 +113,17 @@ class lam_bi_seen;
   bit checked;
   bit holder_at_end;  // its host was a recorded holder when it ended
   bit host_marked;  // its host was surely marked when it was first valid
+  longint unsigned first_timeout;  // earliest cycle its timeout can be taken
+  longint unsigned latest_mark;  // latest cycle of the mark if never answered, timeouts waiting aside
 endclass
+
+// A check that fails unless its host was marked in the cycle given. It waits
+// for a BI_UNRESP read to tell.
+typedef struct {
+  int unsigned host;
+  longint unsigned at;
+  string message;
+} lam_mark_check_t;
 
 class lam_scoreboard;
 
@@ -390,7 +401,9 @@ class lam_scoreboard;
           take_read(slice, rec.line, ev);
           if (rec.op inside {OP_READ, OP_READ_S} && ev.has_read && ev.read.resp[1]) begin
             owner_writes[rec.line]++;
-            set_rewrites[filter_set(rec.line)]++;
+            if (!set_rewrites.exists(filter_set(rec.line)) || !set_rewrites[filter_set(rec.line)].exists(rec.line))
+              set_rewrites[filter_set(rec.line)][rec.line] = 0;
+            set_rewrites[filter_set(rec.line)][rec.line]++;
           end
         end
       end
@@ -546,8 +559,10 @@ class lam_scoreboard;
       job.done = 1'b1;
       void'(write_jobs[line].pop_front());
       if (job.kind inside {TR_OP, TR_POISON_WB} && owner_writes[line] > 0) owner_writes[line]--;
-      if (job.kind == TR_POISON_WB && set_rewrites.exists(filter_set(line)) && set_rewrites[filter_set(line)] > 0)
-        set_rewrites[filter_set(line)]--;
+      if (job.kind == TR_POISON_WB && set_rewrites.exists(filter_set(line)) && set_rewrites[filter_set(line)].exists(line)) begin
+        if (--set_rewrites[filter_set(line)][line] == 0) set_rewrites[filter_set(line)].delete(line);
+        if (set_rewrites[filter_set(line)].size() == 0) set_rewrites.delete(filter_set(line));
+      end
     end
   endfunction
 
@@ -778,6 +793,7 @@ class lam_scoreboard;
   localparam int unsigned BiValidDelay = 4;  // BI request to first valid
   localparam int unsigned TimeoutTaken = 2;  // timeout reached to timeout taken, one a cycle
   localparam int unsigned TimeoutQueue = 8;  // allowance for timeouts taken together
+  localparam int unsigned TimeoutToMark = 3;  // timeout taken to BI_UNRESP set
   localparam int unsigned MarkRecords = 9;  // mark to the first record with grant 0
   localparam int unsigned UnmarkRecords = 10;  // clearing write to the first record that may grant
   localparam int unsigned ReadSLimit = 8;
@@ -796,19 +812,43 @@ class lam_scoreboard;
   lam_bi_seen bi_history[logic [HOST_W+LINE_ADDR_W-1:0]][$];  // the last BIs of each host and line
   longint unsigned holder_since[logic [HOST_W+LINE_ADDR_W-1:0]];
   longint unsigned held_before_mark[logic [HOST_W+LINE_ADDR_W-1:0]];  // cycle its BIs stop being permitted
-  bit marked[NUM_HOSTS];  // a BI of the host has surely timed out
-  bit maybe_marked[NUM_HOSTS];  // one may have
   lam_mark_event_t mark_events[$];
-  int unsigned timeout_min = BI_TIMEOUT_RESET;
-  int unsigned timeout_max = BI_TIMEOUT_RESET;
-  bit extent_update;
+  bit extent_update;  // an extent write that removes hosts is in progress
   longint unsigned extent_update_cycle;
+  lam_extent_t extent_values[int unsigned];  // as written by completed extent writes
   lam_txn open_read_s[$];
   int unsigned read_s_open[NUM_SLICES];
   int unsigned set_lines[int unsigned][line_t];  // accepted and unanswered requests per filter set and line
-  int unsigned set_rewrites[int unsigned];  // poison rewrites waiting for their write response
+  int unsigned set_rewrites[int unsigned][line_t];  // poison rewrites waiting for their write response
   logic [LINE_ADDR_W:0] recall_use[NUM_SLICES][RECALL_SLOTS];  // {gen, line} of the slot's last recall
   bit recall_used[NUM_SLICES][RECALL_SLOTS];
+
+  // MARKS
+  // The mark's cycle m is not shown at the ports. A BI_UNRESP read whose
+  // setup cycle is c gives m <= c or m > c, and the timeout bounds give m at
+  // the latest from an unanswered BI. Between the earliest cycle in which a
+  // BI could have timed out and the proof of either side, the host is maybe
+  // marked, and a check that fails for it then waits for a BI_UNRESP read.
+  bit marked[NUM_HOSTS];  // surely marked, from mark_by on
+  longint unsigned mark_by[NUM_HOSTS];
+  bit maybe_marked[NUM_HOSTS];  // marked or may be
+  longint unsigned maybe_since[NUM_HOSTS];
+  longint unsigned unmarked_to[NUM_HOSTS];  // surely not marked up to here
+  longint unsigned late_answers[NUM_HOSTS][$];  // earliest mark of BIs answered after they could time out
+  longint unsigned late_answer_cycles[NUM_HOSTS][$];
+  // the mark before the last clear
+  longint unsigned cleared_at[NUM_HOSTS];
+  bit cleared_marked[NUM_HOSTS];
+  longint unsigned cleared_mark_by[NUM_HOSTS];
+  bit cleared_maybe[NUM_HOSTS];
+  longint unsigned cleared_maybe_since[NUM_HOSTS];
+  lam_mark_check_t mark_checks[$];
+  longint unsigned mark_checks_failed;
+  longint unsigned mark_checks_excused;
+  longint unsigned mark_checks_undecided;
+  // BI_TIMEOUT as written, each value from the cycle after its write's setup
+  longint unsigned timeout_cycles[$];
+  int unsigned timeout_values[$];
 
   // BI COUNTS
   longint unsigned bis_seen;
@@ -862,17 +902,26 @@ class lam_scoreboard;
       end
     end
     read_s_open[slice_of(line)]--;
-    if (!status_is_error(txn.actual.status) && !txn.actual.grant && !txn.may_refuse)
-      fail($sformatf("host %0d tag %0d READ_S of line 0x%0h accepted at %0d: grant 0, though its host was not marked, no other line of its filter set was in use and fewer than %0d other READ_S were open",
-                     txn.host, txn.req.tag, line, txn.accept_cycle, ReadSLimit));
+    if (!status_is_error(txn.actual.status) && !txn.actual.grant && !txn.may_refuse) begin
+      string message = $sformatf("host %0d tag %0d READ_S of line 0x%0h accepted at %0d: grant 0, though its host was not marked, no other line of its filter set was in use, fewer than %0d other READ_S were open and no extent write removed hosts",
+                                 txn.host, txn.req.tag, line, txn.accept_cycle, ReadSLimit);
+      if (txn.refuse_if_marked) fail_unless_marked(txn.host, message, txn.record_cycle);
+      else fail(message);
+    end
+  endfunction
+
+  function bit other_line_rewrites(int unsigned key, line_t line);
+    if (!set_rewrites.exists(key)) return 1'b0;
+    foreach (set_rewrites[key][other]) if (other != line && set_rewrites[key][other] > 0) return 1'b1;
+    return 1'b0;
   endfunction
 
   function void refusal_conditions(lam_txn txn);
     line_t line = line_of(txn.req.addr);
     int unsigned key = filter_set(line);
     if (txn.may_refuse) return;
-    if (marked[txn.host] || maybe_marked[txn.host] || extent_update || read_s_open[slice_of(line)] > ReadSLimit
-        || (set_rewrites.exists(key) && set_rewrites[key] > 0))
+    if (maybe_marked[txn.host]) txn.refuse_if_marked = 1'b1;
+    if (extent_update || read_s_open[slice_of(line)] > ReadSLimit || other_line_rewrites(key, line))
       txn.may_refuse = 1'b1;
     else if (set_lines.exists(key) && (set_lines[key].size() > 1 || !set_lines[key].exists(line)))
       txn.may_refuse = 1'b1;
@@ -914,32 +963,35 @@ class lam_scoreboard;
     foreach (holders[h]) begin
       logic [HOST_W+LINE_ADDR_W-1:0] key = host_line(h, rec.line);
       lam_bi_seen in_time, late, pending;
-      if (!holders[h] || marked[h] || maybe_marked[h]) continue;
+      if (!holders[h] || mark_state(h, cycle) == 1) continue;
       if (bi_history.exists(key)) begin
         foreach (bi_history[key][i]) begin
           lam_bi_seen seen = bi_history[key][i];
           if (seen.first_cycle + BiRecordLead < holder_since[key] || seen.first_cycle + BiLaterOwner > cycle) continue;
           if (seen.answered && seen.ack_cycle + BiAckGap <= cycle) in_time = seen;
           else if (seen.answered) late = seen;
-          else if (!seen.timed_out) pending = seen;
+          else pending = seen;
         end
       end
       if (in_time != null) continue;
+      // A holder that did not answer in time must be marked by the record.
       if (late != null) begin
-        fail($sformatf("line 0x%0h: %s of host %0d tag %0d recorded %0d cycles after host %0d's BI_ACK, at least %0d",
-                       rec.line, rec.op.name(), txn.host, txn.req.tag, cycle - late.ack_cycle, h, BiAckGap));
+        fail_unless_marked(h, $sformatf("line 0x%0h: %s of host %0d tag %0d recorded %0d cycles after host %0d's BI_ACK, at least %0d",
+                                        rec.line, rec.op.name(), txn.host, txn.req.tag, cycle - late.ack_cycle, h,
+                                        BiAckGap), cycle);
         continue;
       end
-      // The timeout is taken two cycles after T from a request at least five
-      // cycles after the acceptance, and the record comes after it.
-      if (cycle > txn.accept_cycle + BiRequestDelay + timeout_min + TimeoutTaken) begin
-        infer_mark(h);
+      // An unanswered BI that could have timed out shows the host marked.
+      // The record may lead BI_UNRESP by up to two cycles, which the ports
+      // cannot tell, and the host is taken as marked from the record.
+      if (pending != null && cycle > pending.first_timeout) begin
+        infer_mark(h, cycle);
         continue;
       end
-      fail($sformatf("line 0x%0h: %s of host %0d tag %0d recorded while host %0d, a holder since %0d, %s", rec.line,
-                     rec.op.name(), txn.host, txn.req.tag, h, holder_since[key],
-                     pending == null ? "had no BI" : $sformatf("had not answered its BI first valid at %0d",
-                                                                pending.first_cycle)));
+      fail_unless_marked(h, $sformatf("line 0x%0h: %s of host %0d tag %0d recorded while host %0d, a holder since %0d, %s",
+                                      rec.line, rec.op.name(), txn.host, txn.req.tag, h, holder_since[key],
+                                      pending == null ? "had no BI" : $sformatf("had not answered its BI first valid at %0d",
+                                                                                 pending.first_cycle)), cycle);
     end
   endfunction
 
@@ -971,6 +1023,12 @@ class lam_scoreboard;
     seen.first_cycle = cycle;
     seen.earliest_request = bi_earliest_request(bi_msg);
     seen.host_marked = marked[host];
+    begin
+      int unsigned low, high;
+      timeout_range(seen.earliest_request, cycle - BiValidDelay, low, high);
+      seen.first_timeout = seen.earliest_request + low + TimeoutTaken;
+      seen.latest_mark = cycle - BiValidDelay + high + TimeoutTaken + TimeoutToMark;
+    end
     bi_presented[host] = seen;
     bis_seen++;
     if (verbose)
@@ -994,9 +1052,9 @@ class lam_scoreboard;
     // one BI of a line pending per host
     if (bi_latest.exists(key) && !bi_latest[key].answered && !bi_latest[key].timed_out) begin
       lam_bi_seen earlier = bi_latest[key];
-      if (!marked[host] && !maybe_marked[host] && cycle < earlier.earliest_request + timeout_min)
-        fail($sformatf("host %0d: BI of line 0x%0h while the one first valid at %0d is pending", host, bi_msg.line,
-                       earlier.first_cycle));
+      if (cycle < earlier.first_timeout)
+        fail_unless_marked(host, $sformatf("host %0d: BI of line 0x%0h while the one first valid at %0d is pending",
+                                           host, bi_msg.line, earlier.first_cycle), cycle);
       earlier.timed_out = 1'b1;
     end
     bi_latest[key] = seen;
@@ -1024,6 +1082,10 @@ class lam_scoreboard;
     end
     seen.answered = 1'b1;
     seen.ack_cycle = cycle;
+    if (cycle >= seen.first_timeout) begin
+      late_answers[host].push_back(seen.first_timeout + TimeoutToMark);
+      late_answer_cycles[host].push_back(cycle);
+    end
     if (cycle - seen.first_cycle > max_bi_answer) max_bi_answer = cycle - seen.first_cycle;
     bi_end(seen);
   endfunction
@@ -1063,17 +1125,26 @@ class lam_scoreboard;
     return !seen.host_marked && held_before_mark.exists(key) && held_before_mark[key] >= seen.first_cycle;
   endfunction
 
-  function void infer_mark(int unsigned host);
+  // The host is surely marked from cycle by on. Grant 0 applies to the
+  // READ_S records from by + 9.
+  function void infer_mark(int unsigned host, longint unsigned by);
     lam_mark_event_t event_item;
-    if (marked[host]) return;
+    if (marked[host]) begin
+      if (by < mark_by[host]) mark_by[host] = by;
+      settle_mark_checks(host);
+      return;
+    end
     marked[host] = 1'b1;
+    mark_by[host] = by;
+    if (!maybe_marked[host]) maybe_since[host] = by;
     maybe_marked[host] = 1'b1;
     bi_timeouts++;
     take_mark(host);
-    event_item.due = cycle + MarkRecords - 1;
+    event_item.due = by + MarkRecords - 1 > cycle ? by + MarkRecords - 1 : cycle;
     event_item.kind = EV_MARK;
     event_item.hosts = NUM_HOSTS'(1) << host;
     mark_events.push_back(event_item);
+    settle_mark_checks(host);
   endfunction
 
   // Every BI still pending for a marked host ends at once.
@@ -1087,21 +1158,133 @@ class lam_scoreboard;
     drop_holdings(host);
   endfunction
 
-  // A host that may have been marked is taken as marked when its bit is
-  // cleared.
+  // 1: surely marked in the cycle, 0: surely not, 2: maybe.
+  function int mark_state(int unsigned host, longint unsigned at);
+    if (at <= cleared_at[host]) begin
+      if (cleared_marked[host] && at >= cleared_mark_by[host]) return 1;
+      if (cleared_maybe[host] && at >= cleared_maybe_since[host]) return 2;
+      return 0;
+    end
+    if (marked[host] && at >= mark_by[host]) return 1;
+    if (at <= unmarked_to[host]) return 0;
+    if (maybe_marked[host] && at >= maybe_since[host]) return 2;
+    return 0;
+  endfunction
+
+  function void fail_unless_marked(int unsigned host, string message, longint unsigned at);
+    lam_mark_check_t check;
+    case (mark_state(host, at))
+      1: mark_checks_excused++;
+      0: fail(message);
+      default: begin
+        check.host = host;
+        check.at = at;
+        check.message = message;
+        mark_checks.push_back(check);
+      end
+    endcase
+  endfunction
+
+  // The checks that waited are settled once the mark is known to come
+  // before their cycle or after it.
+  function void settle_mark_checks(int unsigned host);
+    for (int i = 0; i < mark_checks.size(); i++) begin
+      int state;
+      if (mark_checks[i].host != host) continue;
+      state = mark_state(host, mark_checks[i].at);
+      if (state == 2) continue;
+      if (state == 1) mark_checks_excused++;
+      else begin
+        mark_checks_failed++;
+        fail({mark_checks[i].message, $sformatf(" (BI_UNRESP showed host %0d unmarked later)", host)});
+      end
+      mark_checks.delete(i);
+      i--;
+    end
+  endfunction
+
+  // A check whose host was marked at some cycle near its own, which no read
+  // of BI_UNRESP placed, is not a pass.
+  function void undecided_mark_checks(int unsigned host, bit all_hosts = 1'b0);
+    for (int i = 0; i < mark_checks.size(); i++) begin
+      if (!all_hosts && mark_checks[i].host != host) continue;
+      mark_checks_undecided++;
+      fail({mark_checks[i].message, $sformatf(" (host %0d may have been marked: no BI_UNRESP read placed the mark before or after cycle %0d)",
+                                              mark_checks[i].host, mark_checks[i].at)});
+      mark_checks.delete(i);
+      i--;
+    end
+  endfunction
+
+  // A read of BI_UNRESP returns the value in its setup cycle.
+  function void unresp_read(logic [NUM_HOSTS-1:0] value, longint unsigned setup);
+    foreach (value[h]) begin
+      if (value[h]) begin
+        infer_mark(h, setup);
+        continue;
+      end
+      if (marked[h] && mark_by[h] <= setup && setup > cleared_at[h])
+        fail($sformatf("BI_UNRESP bit %0d reads 0 in cycle %0d, though a BI of the host was unanswered past its timeout",
+                       h, setup));
+      if (setup > unmarked_to[h]) unmarked_to[h] = setup;
+      for (int i = 0; i < late_answers[h].size(); i++) begin
+        if (late_answer_cycles[h][i] + TimeoutToMark > setup) continue;
+        late_answers[h].delete(i);
+        late_answer_cycles[h].delete(i);
+        i--;
+      end
+      settle_mark_checks(h);
+    end
+  endfunction
+
+  // A clear whose setup cycle is w. A host that may have been marked is
+  // taken as marked from here.
   function void unmark(logic [NUM_HOSTS-1:0] hosts);
     lam_mark_event_t event_item;
     foreach (hosts[h]) begin
       if (!hosts[h]) continue;
+      undecided_mark_checks(h);
+      cleared_at[h] = cycle;
+      cleared_marked[h] = marked[h];
+      cleared_mark_by[h] = mark_by[h];
+      cleared_maybe[h] = maybe_marked[h];
+      cleared_maybe_since[h] = maybe_since[h];
       if (maybe_marked[h] && !marked[h]) take_mark(h);
       marked[h] = 1'b0;
       maybe_marked[h] = 1'b0;
+      unmarked_to[h] = cycle;
+      for (int i = 0; i < late_answers[h].size(); i++) begin
+        if (late_answer_cycles[h][i] + TimeoutToMark > cycle) continue;
+        late_answers[h].delete(i);
+        late_answer_cycles[h].delete(i);
+        i--;
+      end
     end
     foreach (mark_events[i]) mark_events[i].hosts &= ~hosts;
     event_item.due = cycle + UnmarkRecords - 1;
     event_item.kind = EV_UNMARK;
     event_item.hosts = hosts;
     mark_events.push_back(event_item);
+  endfunction
+
+  // The lowest and highest BI_TIMEOUT of a request in cycles from to to.
+  function void timeout_range(longint unsigned from, longint unsigned to, output int unsigned low,
+                              output int unsigned high);
+    int unsigned value = BI_TIMEOUT_RESET;
+    low = '1;
+    high = 0;
+    for (int i = 0; i <= timeout_cycles.size(); i++) begin
+      longint unsigned start = i == 0 ? 0 : timeout_cycles[i-1];
+      longint unsigned next = i == timeout_cycles.size() ? '1 : timeout_cycles[i];
+      if (i > 0) value = timeout_values[i-1];
+      if (next <= from || start > to) continue;
+      if (value < low) low = value;
+      if (value > high) high = value;
+    end
+    if (high == 0) begin
+      low = value;
+      high = value;
+    end
   endfunction
 
   function void sample_bi();
@@ -1123,26 +1306,31 @@ class lam_scoreboard;
     bi_ports(port);
   endfunction
 
+  // Register writes take effect at the end of the setup cycle, and reads
+  // without wait states return the value of the setup cycle.
   function void bi_ports(lam_bi_port_t port);
-    // register writes take effect at the end of the setup cycle
     if (port.psel && !port.penable && port.pwrite) begin
       if (bi && port.paddr == REG_BI_TIMEOUT) begin
-        int unsigned value = port.pwdata[BI_TIMEOUT_W-1:0] == 0 ? 1 : int'(port.pwdata[BI_TIMEOUT_W-1:0]);
-        if (value < timeout_min) timeout_min = value;
-        if (value > timeout_max) timeout_max = value;
+        timeout_cycles.push_back(cycle + 1);
+        timeout_values.push_back(port.pwdata[BI_TIMEOUT_W-1:0] == 0 ? 1 : int'(port.pwdata[BI_TIMEOUT_W-1:0]));
       end
       if (bi && port.paddr == REG_BI_UNRESP && port.pwdata[NUM_HOSTS-1:0] != '0) unmark(port.pwdata[NUM_HOSTS-1:0]);
       if (port.paddr >= REG_EXTENT && !extent_update) begin
-        extent_update = 1'b1;
-        extent_update_cycle = cycle;
+        int unsigned extent = (port.paddr - REG_EXTENT) >> 2;
+        lam_extent_t value = port.pwdata[$bits(lam_extent_t)-1:0];
+        lam_extent_t old = '0;
+        if (extent_values.exists(extent)) old = extent_values[extent];
+        extent_values[extent] = value;
+        if ((old.host_mask & ~value.host_mask) != '0) begin
+          extent_update = 1'b1;
+          extent_update_cycle = cycle;
+        end
       end
     end
     if (port.psel && port.penable && port.pready && port.paddr >= REG_EXTENT) extent_update = 1'b0;
 
-    // a host read as marked surely is
-    if (bi && port.psel && port.penable && port.pready && !port.pwrite && port.paddr == REG_BI_UNRESP) begin
-      foreach (marked[h]) if (port.prdata[h]) infer_mark(h);
-    end
+    if (bi && port.psel && port.penable && port.pready && !port.pwrite && port.paddr == REG_BI_UNRESP)
+      unresp_read(port.prdata[NUM_HOSTS-1:0], cycle - 1);
 
     foreach (port.valid[h]) begin
       if (port.valid[h] && bi_presented[h] == null) bi_first_valid(h, port.bis[h]);
@@ -1159,10 +1347,11 @@ class lam_scoreboard;
     end
   endfunction
 
-  // Each BI is checked once the records of four more cycles are in. A BI
-  // unanswered T - 2 cycles after it was first valid has surely timed out,
-  // less the slack for timeouts taken together, and one unanswered T + 2
-  // cycles after its earliest request may have.
+  // Each BI is checked once the records of four more cycles are in. A host
+  // may be marked from the earliest mark of a BI that is pending or was
+  // answered after it could have timed out, and surely is once a BI is
+  // unanswered past its latest mark, less the slack for timeouts taken
+  // together.
   function void bi_checks(bit all = 1'b0);
     while (bi_unchecked.size() > 0 && (all || bi_unchecked[0].first_cycle + BiRecordLead <= cycle)) begin
       lam_bi_seen seen = bi_unchecked.pop_front();
@@ -1174,14 +1363,20 @@ class lam_scoreboard;
 
     foreach (bi_pending[h]) begin
       lam_bi_seen oldest[$] = bi_pending[h];
+      bit maybe = 1'b0;
       if (bi_presented[h] != null && !bi_presented[h].timed_out) oldest.push_back(bi_presented[h]);
       foreach (oldest[i]) begin
-        if (cycle >= oldest[i].earliest_request + timeout_min + TimeoutTaken) maybe_marked[h] = 1'b1;
-        if (cycle + BiValidDelay >= oldest[i].first_cycle + timeout_max + TimeoutTaken + TimeoutQueue) begin
-          infer_mark(h);
+        if (cycle >= oldest[i].first_timeout + TimeoutToMark) maybe = 1'b1;
+        if (cycle >= oldest[i].latest_mark + TimeoutQueue) begin
+          infer_mark(h, cycle);
           break;
         end
       end
+      foreach (late_answers[h][i]) if (cycle >= late_answers[h][i]) maybe = 1'b1;
+      if (cycle <= unmarked_to[h]) maybe = 1'b0;
+      if (marked[h]) maybe = 1'b1;
+      if (maybe && !maybe_marked[h]) maybe_since[h] = cycle;
+      maybe_marked[h] = maybe;
     end
 
     foreach (open_read_s[i]) refusal_conditions(open_read_s[i]);
@@ -1203,8 +1398,10 @@ class lam_scoreboard;
   function void bi_report();
     int unsigned unsure = 0;
     foreach (maybe_marked[h]) unsure += maybe_marked[h] && !marked[h];
-    $display("BI: %0d hosts surely marked and %0d more possibly marked, whose holdings the change check skipped",
+    $display("BI: %0d hosts surely marked and %0d more possibly marked at the end",
              marked.sum() with (int'(item)), unsure);
+    $display("BI: %0d checks excused by a mark, %0d failed once BI_UNRESP showed the host unmarked, %0d undecided",
+             mark_checks_excused, mark_checks_failed, mark_checks_undecided);
     $display("BI: %0d first valid, %0d taken, %0d BI_ACKs (%0d strays), %0d recall BIs in %0d recalls, %0d timeouts seen, longest answer %0d cycles",
              bis_seen, bis_taken, bi_acks, bi_strays, recall_bis, recalls, bi_timeouts, max_bi_answer);
     $display("BI: %0d READ_S records, %0d granted, %0d grants refused, %0d EVICT records, %0d changes waited for holders",
@@ -1217,16 +1414,24 @@ class lam_scoreboard;
       bi_pending[h].delete();
       marked[h] = 1'b0;
       maybe_marked[h] = 1'b0;
+      unmarked_to[h] = cycle;
+      late_answers[h].delete();
+      late_answer_cycles[h].delete();
+      cleared_at[h] = 0;
+      cleared_marked[h] = 1'b0;
+      cleared_maybe[h] = 1'b0;
     end
+    undecided_mark_checks(0, 1'b1);
     bi_unchecked.delete();
     bi_latest.delete();
     bi_history.delete();
     holder_since.delete();
     held_before_mark.delete();
     mark_events.delete();
-    timeout_min = BI_TIMEOUT_RESET;
-    timeout_max = BI_TIMEOUT_RESET;
+    timeout_cycles.delete();
+    timeout_values.delete();
     extent_update = 1'b0;
+    extent_values.delete();
     open_read_s.delete();
     foreach (read_s_open[s]) read_s_open[s] = 0;
     set_lines.delete();
@@ -1303,6 +1508,7 @@ class lam_scoreboard;
         fail($sformatf("line 0x%0h: %s record with its memory write missing", line, write_jobs[line][0].kind.name()));
     end
     bi_checks(1'b1);
+    undecided_mark_checks(0, 1'b1);
   endfunction
 
   // Everything in flight is dropped, and the model restarts. The environment

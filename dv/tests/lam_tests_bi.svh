@@ -169,7 +169,7 @@ class lam_bi_test extends lam_model_test;
 
   task automatic clear_unresp(logic [NUM_HOSTS-1:0] hosts);
     write_reg(REG_BI_UNRESP, APB_DATA_W'(hosts));
-    foreach (hosts[h]) if (hosts[h]) env.copies.unmark(h);
+    foreach (hosts[h]) if (hosts[h]) env.copies.forget(h);
   endtask
 
   // The log record of the class, if valid, with the host and the address
@@ -479,7 +479,6 @@ class bi_unresponsive_host_test extends lam_bi_test;
     // Host 0 stops taking BIs. Host 1 recalls one of its lines, and the
     // other hosts write its other lines.
     env.hosts[0].bi_stopped = 1'b1;
-    env.copies.mark(0, "stops taking BIs");
     pause(1);
     recall = issue(1, read_s_req(incoming));
     foreach (owned[i]) env.hosts[1 + i % 7].push(write_req(owned[i], random_data()));
@@ -671,7 +670,6 @@ class bi_host_late_never_test extends lam_bi_test;
         1: env.hosts[0].ack_never = 1'b1;
         default: env.hosts[0].bi_stopped = 1'b1;
       endcase
-      env.copies.mark(0, "misbehaves on purpose");
       foreach (owned[i]) writes.push_back(issue(2 + i % 5, write_req(owned[i], random_data())));
       foreach (writes[i]) wait_done(writes[i], 4000);
       foreach (writes[i]) lines.push_back(owned[i]);
@@ -759,7 +757,6 @@ class bi_stray_ack_test extends lam_bi_test;
     share(0, line);
     env.hosts[0].late_acks = 1;
     env.hosts[0].late_delay = 400;
-    env.copies.mark(0, "answers late on purpose");
     write = issue(2, write_req(line, random_data()));
     wait_done(write, 2000);
     wait_ack(0, line);

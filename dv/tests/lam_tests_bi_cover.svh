@@ -85,7 +85,6 @@ class bi_recall_outcomes_test extends lam_bi_test;
 
     // TIMED OUT
     env.hosts[0].ack_never = 1'b1;
-    env.copies.mark(0, "never answers on purpose");
     fetch = issue(3, read_s_req(incoming[1]));
     wait_done(fetch, 4 * Timeout);
     expect_grant_bit(fetch, 1, "recall timed out");

@@ -77,7 +77,6 @@ class bi_random_test extends lam_test;
   endtask
 
   virtual function void report();
-    env.sb.bi_report();
     check(!env.sb.bi || env.sb.grants > 0, "no READ_S was granted");
     check(!env.sb.bi || env.sb.bis_seen > 0, "no BI was sent");
     check(!env.sb.bi || env.sb.recall_bis > 0, "no recall BI was sent");
@@ -218,6 +217,83 @@ class bi_checker_test extends lam_test;
     port.pwdata = APB_DATA_W'(hosts);
     sb.cycle = now;
     sb.bi_ports(port);
+  endfunction
+
+  // the setup cycle of a register write
+  function void write_setup(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
+    lam_bi_port_t port = idle_port();
+    port.psel = 1'b1;
+    port.pwrite = 1'b1;
+    port.paddr = addr;
+    port.pwdata = data;
+    sb.cycle = now;
+    sb.bi_ports(port);
+  endfunction
+
+  function void write_done(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
+    lam_bi_port_t port = idle_port();
+    port.psel = 1'b1;
+    port.penable = 1'b1;
+    port.pready = 1'b1;
+    port.pwrite = 1'b1;
+    port.paddr = addr;
+    port.pwdata = data;
+    sb.cycle = now;
+    sb.bi_ports(port);
+  endfunction
+
+  // A READ_S of host 4 answered with grant 0 while an extent write with the
+  // given mask is in progress, after one that gave every host.
+  function void refused_during_extent_write(line_t line, logic [NUM_HOSTS-1:0] mask);
+    logic [TAG_W-1:0] tag;
+    write_setup(REG_EXTENT, APB_DATA_W'({1'b1, 8'hFF}));
+    advance();
+    write_done(REG_EXTENT, APB_DATA_W'({1'b1, 8'hFF}));
+    advance(4);
+    write_setup(REG_EXTENT, APB_DATA_W'({1'b1, mask}));
+    advance();
+    tag = accept(4, OP_READ_S, line);
+    advance(4);
+    record(4, tag, OP_READ_S, line);
+    advance(2);
+    respond(4, tag);
+    advance(4);
+    write_done(REG_EXTENT, APB_DATA_W'({1'b1, mask}));
+    advance(10);
+  endfunction
+
+  // Host 1 holds two lines and takes the BI of a WRITE of the first, which
+  // it never answers. A WRITE of the second, recorded when the first BI may
+  // have timed out, sent host 1 no BI. A BI_UNRESP read that shows host 1
+  // (value 1) excuses it, and one that shows it unmarked later fails it.
+  function void change_while_maybe_marked(line_t first, line_t second, bit marked);
+    logic [TAG_W-1:0] tag, tag_w;
+    write_setup(REG_BI_TIMEOUT, 100);
+    advance();
+    tag = accept(1, OP_READ_S, first);
+    advance(4);
+    record(1, tag, OP_READ_S, first, 1'b1);
+    respond(1, tag, 1'b1);
+    tag = accept(1, OP_READ_S, second);
+    advance(4);
+    record(1, tag, OP_READ_S, second, 1'b1);
+    respond(1, tag, 1'b1);
+    tag_w = accept(2, OP_WRITE, first);
+    advance(6);
+    send_bi(1, first);
+    advance(100);
+    tag = accept(3, OP_WRITE, second);
+    advance(4);
+    if (marked) read_unresp(8'h02);
+    advance();
+    record(3, tag, OP_WRITE, second);
+    respond(3, tag);
+    advance();
+    if (!marked) read_unresp(8'h00);
+    advance(10);
+    record(2, tag_w, OP_WRITE, first);
+    respond(2, tag_w);
+    advance(2);
   endfunction
 
   // A WRITE of the line that sends host 1 a BI, answered in time.
@@ -401,6 +477,72 @@ class bi_checker_test extends lam_test;
     respond(5, other_tag);
     advance(10);
     expect_failures("grant 0 with another line of the filter set open", 0);
+
+    // A holder that got no BI is not taken as timed out, however late the
+    // change's record.
+    fresh();
+    tag = accept(1, OP_READ_S, line);
+    advance(4);
+    record(1, tag, OP_READ_S, line, 1'b1);
+    respond(1, tag, 1'b1);
+    other_tag = accept(2, OP_WRITE, line);
+    advance(BI_TIMEOUT_RESET + 40);
+    record(2, other_tag, OP_WRITE, line);
+    respond(2, other_tag);
+    advance(10);
+    expect_failures("change with a holder and no BI, after a timeout's time", 1);
+
+    // An unanswered BI excuses its holder only once it could have timed out.
+    fresh();
+    tag = accept(1, OP_READ_S, line);
+    advance(4);
+    record(1, tag, OP_READ_S, line, 1'b1);
+    respond(1, tag, 1'b1);
+    other_tag = accept(2, OP_WRITE, line);
+    advance(6);
+    send_bi(1, line);
+    advance(BI_TIMEOUT_RESET - 20);
+    record(2, other_tag, OP_WRITE, line);
+    respond(2, other_tag);
+    advance(10);
+    expect_failures("change before its holder's BI could time out", 1);
+
+    fresh();
+    change_while_maybe_marked(line, neighbour, 1'b1);
+    expect_failures("holder with no BI, host marked by the record", 0);
+
+    fresh();
+    change_while_maybe_marked(line, neighbour, 1'b0);
+    expect_failures("holder with no BI, BI_UNRESP 0 after the record", 1);
+
+    // A poison rewrite of the READ_S's own line allows no grant 0.
+    fresh();
+    sb.set_rewrites[sb.filter_set(line)][line] = 1;
+    tag = accept(4, OP_READ_S, line);
+    advance(4);
+    record(4, tag, OP_READ_S, line);
+    advance(2);
+    respond(4, tag);
+    advance(10);
+    expect_failures("grant 0 with a poison rewrite of its own line", 1);
+
+    fresh();
+    sb.set_rewrites[sb.filter_set(neighbour)][neighbour] = 1;
+    tag = accept(4, OP_READ_S, line);
+    advance(4);
+    record(4, tag, OP_READ_S, line);
+    advance(2);
+    respond(4, tag);
+    advance(10);
+    expect_failures("grant 0 with a poison rewrite of another line of the set", 0);
+
+    fresh();
+    refused_during_extent_write(line, 8'hFF);
+    expect_failures("grant 0 during an extent write that removes no host", 1);
+
+    fresh();
+    refused_during_extent_write(line, 8'h7F);
+    expect_failures("grant 0 during an extent write that removes a host", 0);
 
     // Host 1 never takes a BI, so it is surely marked soon after T cycles from
     // the BI's first valid cycle, and its READ_S recorded nine cycles later must
