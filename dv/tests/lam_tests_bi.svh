@@ -395,6 +395,11 @@ class bi_late_ack_test extends lam_bi_test;
                     victim, second.response_cycle, incoming, ack_cycle(0, incoming)));
     $display("recall slots: first BI id %0d gen %0d, second id %0d gen %0d", first_bi.id.index, first_bi.id.gen,
              bi_of(0, incoming).id.index, bi_of(0, incoming).id.gen);
+    check(bi_of(0, incoming).id.recall && bi_of(0, incoming).id.index == first_bi.id.index,
+          $sformatf("the second recall used slot %0d, not slot %0d, so the late BI_ACK did not meet the next use of its slot",
+                    bi_of(0, incoming).id.index, first_bi.id.index));
+    check(bi_of(0, incoming).id.gen != first_bi.id.gen,
+          $sformatf("both uses of recall slot %0d have generation %0d", first_bi.id.index, first_bi.id.gen));
     answer_after(0, 1, 8);
     foreach (pins[i]) wait_done(pins[i], 6000);
     wait_quiet();
@@ -648,8 +653,13 @@ class bi_set_pinned_test extends lam_bi_test;
 endclass
 
 // A host that answers late, then never, then stops taking BIs. Each time
-// it is marked once, and is then reset and its mark cleared.
+// it is marked once, and is then reset and its mark cleared. The WRITEs of
+// slice 1 are sent StaggerCycles after those of slice 0, so that their BIs
+// to host 0 are still pending at the mark, which ends them, and only slice 0
+// counts the host.
 class bi_host_late_never_test extends lam_bi_test;
+  localparam int unsigned StaggerCycles = 20;
+
   virtual task run();
     line_t lines[$];
     longint unsigned timeouts;
@@ -670,13 +680,16 @@ class bi_host_late_never_test extends lam_bi_test;
         1: env.hosts[0].ack_never = 1'b1;
         default: env.hosts[0].bi_stopped = 1'b1;
       endcase
-      foreach (owned[i]) writes.push_back(issue(2 + i % 5, write_req(owned[i], random_data())));
+      for (int i = 0; i < 6; i += 2) writes.push_back(issue(2 + i % 5, write_req(owned[i], random_data())));
+      foreach (writes[i]) while (!writes[i].accepted) step();
+      wait_cycles(StaggerCycles);
+      for (int i = 1; i < 6; i += 2) writes.push_back(issue(2 + i % 5, write_req(owned[i], random_data())));
       foreach (writes[i]) wait_done(writes[i], 4000);
       foreach (writes[i]) lines.push_back(owned[i]);
       expect_unresp(8'h01, $sformatf("phase %0d", phase));
       expect_log(ERR_BI_TIMEOUT, 1'b1, 0, -1, $sformatf("phase %0d", phase));
       bi_counter(CounterBiTimeout, timeouts);
-      check(timeouts > last, $sformatf("phase %0d: no BI timeout counted", phase));
+      check(timeouts == last + 1, $sformatf("phase %0d: bi_timeout counts %0d new, expected 1", phase, timeouts - last));
       last = timeouts;
       foreach (owned[i])
         check(bi_count(1, owned[i]) == 1, $sformatf("phase %0d: host 1 got %0d BIs for line 0x%0h", phase,
