@@ -792,7 +792,7 @@ class lam_scoreboard;
   localparam int unsigned BiRequestDelay = 5;  // acceptance to the BI request
   localparam int unsigned BiValidDelay = 4;  // BI request to first valid
   localparam int unsigned TimeoutTaken = 2;  // timeout reached to timeout taken, one a cycle
-  localparam int unsigned TimeoutQueue = 8;  // allowance for timeouts taken together
+  localparam int unsigned TimeoutQueue = 5;  // allowance for timeouts taken together
   localparam int unsigned TimeoutToMark = 3;  // timeout taken to BI_UNRESP set
   localparam int unsigned MarkRecords = 9;  // mark to the first record with grant 0
   localparam int unsigned UnmarkRecords = 10;  // clearing write to the first record that may grant
@@ -843,6 +843,7 @@ class lam_scoreboard;
   bit cleared_maybe[NUM_HOSTS];
   longint unsigned cleared_maybe_since[NUM_HOSTS];
   lam_mark_check_t mark_checks[$];
+  longint unsigned mark_checks_waited;
   longint unsigned mark_checks_failed;
   longint unsigned mark_checks_excused;
   longint unsigned mark_checks_undecided;
@@ -1051,10 +1052,11 @@ class lam_scoreboard;
 
     // one BI of a line pending per host
     if (bi_latest.exists(key) && !bi_latest[key].answered && !bi_latest[key].timed_out) begin
+      // An earlier BI that timed out by now marks the host within three cycles.
       lam_bi_seen earlier = bi_latest[key];
-      if (cycle < earlier.first_timeout)
-        fail_unless_marked(host, $sformatf("host %0d: BI of line 0x%0h while the one first valid at %0d is pending",
-                                           host, bi_msg.line, earlier.first_cycle), cycle);
+      fail_unless_marked(host, $sformatf("host %0d: BI of line 0x%0h while the one first valid at %0d is pending",
+                                         host, bi_msg.line, earlier.first_cycle),
+                         cycle < earlier.first_timeout ? cycle : cycle + TimeoutToMark);
       earlier.timed_out = 1'b1;
     end
     bi_latest[key] = seen;
@@ -1181,6 +1183,7 @@ class lam_scoreboard;
         check.at = at;
         check.message = message;
         mark_checks.push_back(check);
+        mark_checks_waited++;
       end
     endcase
   endfunction
@@ -1400,8 +1403,8 @@ class lam_scoreboard;
     foreach (maybe_marked[h]) unsure += maybe_marked[h] && !marked[h];
     $display("BI: %0d hosts surely marked and %0d more possibly marked at the end",
              marked.sum() with (int'(item)), unsure);
-    $display("BI: %0d checks excused by a mark, %0d failed once BI_UNRESP showed the host unmarked, %0d undecided",
-             mark_checks_excused, mark_checks_failed, mark_checks_undecided);
+    $display("BI: %0d checks excused by a mark, %0d waited for BI_UNRESP, %0d failed once it showed the host unmarked, %0d undecided",
+             mark_checks_excused, mark_checks_waited, mark_checks_failed, mark_checks_undecided);
     $display("BI: %0d first valid, %0d taken, %0d BI_ACKs (%0d strays), %0d recall BIs in %0d recalls, %0d timeouts seen, longest answer %0d cycles",
              bis_seen, bis_taken, bi_acks, bi_strays, recall_bis, recalls, bi_timeouts, max_bi_answer);
     $display("BI: %0d READ_S records, %0d granted, %0d grants refused, %0d EVICT records, %0d changes waited for holders",
