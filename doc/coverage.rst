@@ -52,9 +52,9 @@ Cover groups
      - Request class against the state of the line it meets
    * - ``holders_cg``
      - ``lam_cov_bi``, host requests
-     - READ, READ_S, EVICT, WRITE, fetching and posted ops against the
-       number of holders of the line at acceptance (none, one, two to
-       seven, all eight)
+     - READ, READ_S, EVICT, WRITE, fetching and posted ops taken in
+       without an intake error, against the number of holders of the line
+       at acceptance (none, one, two to seven, all eight)
    * - ``recall_cg``
      - ``lam_cov_bi``, BI channels and APB
      - A recall BI answered, timed out, or left out because its host is
@@ -79,21 +79,25 @@ to it ends, and when it is marked. Records with an intake error are ignored.
 A BI is followed from the first cycle b in which it is valid at its port.
 With T the value last written to BI_TIMEOUT, a BI_ACK with its identifier
 transferred before cycle b + T - 2 is counted as its answer. Otherwise the BI
-is counted as timed out at that cycle, and its host is marked. A host is
-also marked when a read of BI_UNRESP shows its bit, and a write of 1 to the
-bit clears the mark. The BIs still pending for a host when it is marked end
-with the mark and count as left out.
+is counted as timed out at that cycle, and its host is marked. A BI_ACK in
+cycle b + T - 2 itself is late. A host is also marked when a read of
+BI_UNRESP shows its bit, and a write of 1 to the bit clears the mark. The
+BIs still pending for a host when it is marked end with the mark and count
+as left out, and their lines are not counted again.
 
 A recall leaves out a holder that was marked while it held the line. This is
 counted when the first BI of a recall for the line is presented to another
 host, and when an extent write completes that removes the marked host from
-the line's extent, whose walk sends it nothing.
+the line's extent, whose walk sends it nothing. For the extent write only
+the hosts already marked in its setup cycle are counted, since the walk
+starts after it.
 
 A READ_S counts as outstanding at its host from its acceptance until its
 response is transferred, and a BI taken in the cycle of that transfer counts
 as before it. A BI taken after the response counts as after it only when a
-changing request to the line was accepted while the READ_S was outstanding,
-so that the two were in flight together.
+changing request to the line was accepted while the READ_S was outstanding
+and has no ``TR_OP`` record yet, so that the two were in flight together.
+The change's record ends the race, whether or not it sent a BI.
 
 Limits of the port view
 ~~~~~~~~~~~~~~~~~~~~~~~

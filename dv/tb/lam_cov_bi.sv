@@ -72,7 +72,24 @@ module lam_cov_bi
 
   line_t shared_tag[NUM_HOSTS][int];
   int shared_count[NUM_HOSTS][line_t];
-  bit raced[NUM_HOSTS][line_t];
+
+  // A change accepted while other hosts had a READ_S of its line open. The
+  // race ends at the change's record, with or without a BI.
+  typedef struct {
+    logic [HOST_W+TAG_W-1:0] change;
+    hosts_t hosts;
+  } race_t;
+  race_t races[line_t][$];
+
+  // A request's holder count at acceptance, sampled at its record if it
+  // has no intake error.
+  typedef struct {
+    int class_value;
+    int holder_value;
+  } accepted_t;
+  accepted_t accepted[logic [HOST_W+TAG_W-1:0]][$];
+
+  hosts_t extent_marked;  // marked at the setup of the extent write in progress
 
   function automatic int extent_of(line_t line);
     return int'(line[LINE_ADDR_W-1:EXTENT_LSB-LINE_OFFSET_W]);
@@ -157,7 +174,13 @@ module lam_cov_bi
     line_t lines[$];
     if (marked[host]) return;
     marked[host] = 1'b1;
-    foreach (holders[line]) if (holders[line][host]) lines.push_back(line);
+    // A line whose recall BI to the host is pending is counted with that BI.
+    foreach (holders[line]) begin
+      bit recalling = 1'b0;
+      foreach (pending[host][i]) if (pending[host][i].id.recall && pending[host][i].line == line) recalling = 1'b1;
+      if (holders[line][host] && !recalling) lines.push_back(line);
+      else if (holders[line][host]) holders[line][host] = 1'b0;
+    end
     foreach (lines[i]) begin
       holders[lines[i]][host] = 1'b0;
       if (!stale.exists(lines[i])) stale[lines[i]] = '0;
@@ -185,9 +208,30 @@ module lam_cov_bi
     stale[line] &= ~skipped;
   endfunction
 
+  function automatic bit raced(int host, line_t line);
+    if (!races.exists(line)) return 1'b0;
+    foreach (races[line][i]) if (races[line][i].hosts[host]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // TRACE RECORDS
   function automatic void sample_trace(lam_trace_t record);
-    if (record.kind != TR_OP || intake_error(record.status)) return;
+    logic [HOST_W+TAG_W-1:0] key = {record.host, record.tag};
+    if (record.kind != TR_OP) return;
+    if (accepted.exists(key) && accepted[key].size() > 0) begin
+      accepted_t entry = accepted[key].pop_front();
+      if (!intake_error(record.status)) holders_cov.sample(entry.class_value, entry.holder_value);
+      if (accepted[key].size() == 0) accepted.delete(key);
+    end
+    if (changes_line(record.op) && races.exists(record.line)) begin
+      foreach (races[record.line][i]) begin
+        if (races[record.line][i].change != key) continue;
+        races[record.line].delete(i);
+        break;
+      end
+      if (races[record.line].size() == 0) races.delete(record.line);
+    end
+    if (intake_error(record.status)) return;
     if (record.op == OP_READ_S) begin
       if (record.grant) grant_cov.sample(GRANTED);
       else grant_cov.sample(marked[record.host] ? REFUSED_MARKED : REFUSED);
@@ -218,8 +262,8 @@ module lam_cov_bi
     if (bi_valid[host] && bi_ready[host]) begin
       line_t line = bi[host].line;
       if (shared_count[host].exists(line) && shared_count[host][line] > 0) order_cov.sample(BI_FIRST);
-      else if (raced[host].exists(line) && raced[host][line]) order_cov.sample(RESPONSE_FIRST);
-      raced[host].delete(line);
+      else if (raced(host, line)) order_cov.sample(RESPONSE_FIRST);
+      if (races.exists(line)) foreach (races[line][i]) races[line][i].hosts[host] = 1'b0;
     end
     waiting[host] = bi_valid[host] && !bi_ready[host];
 
@@ -257,16 +301,24 @@ module lam_cov_bi
   function automatic void sample_request(int host, lam_host_req_t req);
     line_t line = line_t'(req.addr[POOL_ADDR_W-1:LINE_OFFSET_W]);
     int operation = class_of(req.op);
+    logic [HOST_W+TAG_W-1:0] key = {HOST_W'(host), req.tag};
+    accepted_t entry;
     if (operation == CLASS_NONE) return;
-    holders_cov.sample(operation, holder_count(line));
+    entry.class_value = operation;
+    entry.holder_value = holder_count(line);
+    accepted[key].push_back(entry);
     if (req.op == OP_READ_S) begin
       shared_tag[host][int'(req.tag)] = line;
       shared_count[host][line] = (shared_count[host].exists(line) ? shared_count[host][line] : 0) + 1;
     end
     if (changes_line(req.op)) begin
+      race_t race;
+      race.change = key;
+      race.hosts = '0;
       for (int other = 0; other < NUM_HOSTS; other++) begin
-        if (shared_count[other].exists(line) && shared_count[other][line] > 0) raced[other][line] = 1'b1;
+        if (shared_count[other].exists(line) && shared_count[other][line] > 0) race.hosts[other] = 1'b1;
       end
+      if (race.hosts != '0) races[line].push_back(race);
     end
   endfunction
 
@@ -281,6 +333,7 @@ module lam_cov_bi
 
   // REGISTERS
   function automatic void sample_apb();
+    if (apb_psel && !apb_penable && apb_pwrite && apb_paddr >= REG_EXTENT) extent_marked = marked;
     if (!(apb_psel && apb_penable && apb_pready)) return;
     if (apb_pwrite && apb_paddr == REG_BI_TIMEOUT) begin
       timeout = (apb_pwdata[BI_TIMEOUT_W-1:0] == 0) ? 1 : int'(apb_pwdata[BI_TIMEOUT_W-1:0]);
@@ -295,7 +348,8 @@ module lam_cov_bi
       int extent = int'((apb_paddr - REG_EXTENT) >> 2);
       lam_extent_t value = lam_extent_t'(apb_pwdata[$bits(lam_extent_t)-1:0]);
       lam_extent_t old = extents.exists(extent) ? extents[extent] : '0;
-      hosts_t removed = old.host_mask & ~value.host_mask;
+      // Only a host marked before the walk began is surely left out.
+      hosts_t removed = old.host_mask & ~value.host_mask & extent_marked;
       line_t lines[$];
       foreach (stale[line]) if (extent_of(line) == extent) lines.push_back(line);
       foreach (lines[i]) skip_marked(lines[i], removed);
@@ -311,14 +365,16 @@ module lam_cov_bi
       timeout = int'(BI_TIMEOUT_RESET);
       marked = '0;
       waiting = '0;
+      extent_marked = '0;
       holders.delete();
       stale.delete();
       extents.delete();
+      races.delete();
+      accepted.delete();
       for (int host = 0; host < NUM_HOSTS; host++) begin
         pending[host].delete();
         shared_tag[host].delete();
         shared_count[host].delete();
-        raced[host].delete();
       end
     end else begin
       bit extent_busy;
@@ -329,9 +385,10 @@ module lam_cov_bi
         if (trace_valid[slice]) sample_trace(trace[slice]);
       end
 
+      // A BI_ACK in the deadline's own cycle is late, so deadlines come first.
       for (int host = 0; host < NUM_HOSTS; host++) begin
-        sample_bi(host, extent_busy);
         check_deadlines(host);
+        sample_bi(host, extent_busy);
       end
 
       for (int host = 0; host < NUM_HOSTS; host++) begin
