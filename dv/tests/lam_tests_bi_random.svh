@@ -564,6 +564,39 @@ class bi_checker_test extends lam_test;
     advance(10);
     expect_failures("grant to a host marked by a timeout (model and response)", 2);
 
+    // Grant 0 applies from nine cycles after the setup cycle of the
+    // BI_UNRESP read that shows the mark.
+    fresh();
+    tag = accept(1, OP_READ_S, neighbour);
+    advance();
+    read_unresp(8'h02);
+    advance(8);
+    record(1, tag, OP_READ_S, neighbour, 1'b1);
+    respond(1, tag, 1'b1);
+    advance(10);
+    expect_failures("grant nine cycles after the read that shows the mark", 2);
+
+    // The timeout of a BI is the BI_TIMEOUT written before it, not the
+    // longest one written since reset.
+    fresh();
+    write_setup(REG_BI_TIMEOUT, 100);
+    advance();
+    tag = accept(1, OP_READ_S, line);
+    advance(4);
+    record(1, tag, OP_READ_S, line, 1'b1);
+    respond(1, tag, 1'b1);
+    advance(5);
+    repeat (130) begin
+      send_bi(1, line, 1'b0, 5, 1'b0);
+      advance();
+    end
+    tag = accept(1, OP_READ_S, neighbour);
+    advance(10);
+    record(1, tag, OP_READ_S, neighbour, 1'b1);
+    respond(1, tag, 1'b1);
+    advance(10);
+    expect_failures("grant to a host marked by a shortened timeout", 2);
+
     // A marked host holds nothing, so a change needs no BI to it. After the
     // clear it may get one BI for a line it held before the mark, and the
     // change that sends it ends that.
