@@ -843,6 +843,7 @@ class lam_scoreboard;
   bit cleared_maybe[NUM_HOSTS];
   longint unsigned cleared_maybe_since[NUM_HOSTS];
   lam_mark_check_t mark_checks[$];
+  longint unsigned maybe_rises;  // times a host became possibly marked
   longint unsigned mark_checks_waited;
   longint unsigned mark_checks_failed;
   longint unsigned mark_checks_excused;
@@ -1378,7 +1379,10 @@ class lam_scoreboard;
       foreach (late_answers[h][i]) if (cycle >= late_answers[h][i]) maybe = 1'b1;
       if (cycle <= unmarked_to[h]) maybe = 1'b0;
       if (marked[h]) maybe = 1'b1;
-      if (maybe && !maybe_marked[h]) maybe_since[h] = cycle;
+      if (maybe && !maybe_marked[h]) begin
+        maybe_since[h] = cycle;
+        maybe_rises++;
+      end
       maybe_marked[h] = maybe;
     end
 
@@ -1401,8 +1405,8 @@ class lam_scoreboard;
   function void bi_report();
     int unsigned unsure = 0;
     foreach (maybe_marked[h]) unsure += maybe_marked[h] && !marked[h];
-    $display("BI: %0d hosts surely marked and %0d more possibly marked at the end",
-             marked.sum() with (int'(item)), unsure);
+    $display("BI: %0d hosts surely marked and %0d more possibly marked at the end, a host became possibly marked %0d times",
+             marked.sum() with (int'(item)), unsure, maybe_rises);
     $display("BI: %0d checks excused by a mark, %0d waited for BI_UNRESP, %0d failed once it showed the host unmarked, %0d undecided",
              mark_checks_excused, mark_checks_waited, mark_checks_failed, mark_checks_undecided);
     $display("BI: %0d first valid, %0d taken, %0d BI_ACKs (%0d strays), %0d recall BIs in %0d recalls, %0d timeouts seen, longest answer %0d cycles",
