@@ -815,7 +815,7 @@ class lam_scoreboard;
   lam_mark_event_t mark_events[$];
   bit extent_update;  // an extent write that removes hosts is in progress
   longint unsigned extent_update_cycle;
-  lam_extent_t extent_values[int unsigned];  // as written by completed extent writes
+  lam_extent_t extent_values[int unsigned];  // as last written, from each write's setup cycle
   lam_txn open_read_s[$];
   int unsigned read_s_open[NUM_SLICES];
   int unsigned set_lines[int unsigned][line_t];  // accepted and unanswered requests per filter set and line
