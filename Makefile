@@ -87,7 +87,7 @@ FORMAL_TASKS := \
   lam_bi_trk:prove_small lam_bi_trk:prove_odd lam_bi_trk:prove_eight lam_bi_trk:prove_wide_count \
   lam_bi_trk:cover_small
 
-# The snoop filter tasks take about 17 minutes of processor time together,
+# The snoop filter tasks take about 10 minutes of processor time together,
 # so CI leaves them to FULL=1, which every release runs.
 FORMAL_FULL_TASKS := lam_sfilt:prove lam_sfilt:cover
 ifeq ($(FULL),1)
