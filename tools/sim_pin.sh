@@ -20,7 +20,9 @@ done
 
 # FIRST FREE CORE
 for core in "${cores[@]}"; do
-  exec {lock}>>"$locks/core$core" 2>/dev/null || continue
+  # The braces keep the redirection of stderr to the open alone, as an
+  # exec without a command would keep it for the simulator too.
+  { exec {lock}>>"$locks/core$core"; } 2>/dev/null || continue
   if flock -n "$lock"; then
     exec taskset -c "$core" "$@"
   fi
