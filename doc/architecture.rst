@@ -1090,9 +1090,13 @@ parked. At a handoff the lock simply stays with the entry, and a new owner at
 Intake 3 moves into the entry's next field as if it had been appended to an
 entry without owner. Each entry works out from its own flops whether its
 next owner must wait, so a route selects one bit by lock index, in parallel
-with the select of the next owner's record. At D0 the select takes a second
-per-entry bit that leaves out the EVICT's host. Two changes of the same
-cycle are added after the select: a READ_S granted by the final slot that hands
+with the select of the next owner's record. At D0 the select also takes
+whether the entry's wait rests on one live holder alone, and which host that
+is. The EVICT's host is compared with it after the select, because that host
+is read from the request buffer behind the ready head and comes too late for
+the entries. Whether the final slot is an EVICT's is known from the ready
+head, ahead of the slot choice. Two changes of the same cycle are added
+after the select: a READ_S granted by the final slot that hands
 over, and a reservation that Intake 3 has just seen start a recall. A parked
 entry asks lam_bi_trk for BIs once its recall wait is over, one entry per
 cycle by round robin. One parked entry per cycle whose wait has ended goes

@@ -67,7 +67,8 @@ module lam_lock_formal
     input logic                    holder_valid,
     input logic                    holder_add,
     input logic [     ENTRY_W-1:0] holder_lock,
-    input logic [      HOST_W-1:0] holder_host
+    input logic [      HOST_W-1:0] holder_host,
+    input logic                    final_evict
 );
 
   // RESET
@@ -254,6 +255,7 @@ module lam_lock_formal
       .issue_lock_holder_add   (holder_add),
       .issue_lock_holder_lock  (LOCK_IDX_W'(holder_lock)),
       .issue_lock_holder_host  (holder_host),
+      .issue_lock_final_evict  (final_evict),
       .lock_tag_unpin_valid    (unused_unpin_valid),
       .lock_tag_unpin_entry    (unused_unpin_entry),
       .lock_rbuf_link_valid    (lock_rbuf_link_valid),
@@ -408,6 +410,14 @@ module lam_lock_formal
       if (holder_valid) begin
         assume (live_q[holder_lock] && owned_q[holder_lock]);
         assume (owner_class_q[holder_lock] == (holder_add ? CL_READ_S : CL_EVICT));
+      end
+      // An EVICT removes its host at its own final slot, and the kind of a
+      // final slot comes with it.
+      if (holder_valid && !holder_add) begin
+        assume (issue_final_valid && (issue_final_lock == holder_lock));
+      end
+      if (issue_final_valid) begin
+        assume (final_evict == (holder_valid && !holder_add));
       end
       assume (!(reserve_done_now && reserve_wait_now));
       // The row view already clears Recalling for a slot that ends now.

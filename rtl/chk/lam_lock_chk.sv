@@ -56,6 +56,7 @@ module lam_lock_chk
     input logic                                          issue_lock_holder_add,
     input logic       [ LOCK_IDX_W-1:0]                  issue_lock_holder_lock,
     input logic       [     HOST_W-1:0]                  issue_lock_holder_host,
+    input logic                                          issue_lock_final_evict,
     input logic                                          sfilt_lock_hit,
     input logic       [SFILT_WAY_W-1:0]                  sfilt_lock_way,
     input logic                                          sfilt_lock_recalling,
@@ -258,6 +259,16 @@ module lam_lock_chk
   holder_from_owner_m :
   assume property (issue_lock_holder_valid |-> owned_q[issue_lock_holder_lock]
       && (owner_class_q[issue_lock_holder_lock] == (issue_lock_holder_add ? CL_READ_S : CL_EVICT)));
+
+  // An EVICT removes its host at its own final slot at D0, and the kind of
+  // a final slot is known ahead of the slot choice.
+  evict_at_final_m :
+  assume property (issue_lock_holder_valid && !issue_lock_holder_add |->
+      issue_lock_final_valid && (issue_lock_final_lock == issue_lock_holder_lock));
+
+  final_evict_kind_m :
+  assume property (issue_lock_final_valid |->
+      (issue_lock_final_evict == (issue_lock_holder_valid && !issue_lock_holder_add)));
 
   // CANDIDATES
   // Entry row * WAYS + w is the candidate of way w at that row. The row
@@ -692,6 +703,7 @@ bind lam_lock lam_lock_chk #(
     .issue_lock_holder_add   (issue_lock_holder_add),
     .issue_lock_holder_lock  (issue_lock_holder_lock),
     .issue_lock_holder_host  (issue_lock_holder_host),
+    .issue_lock_final_evict  (issue_lock_final_evict),
     .sfilt_lock_hit          (sfilt_lock_hit),
     .sfilt_lock_way          (sfilt_lock_way),
     .sfilt_lock_recalling    (sfilt_lock_recalling),

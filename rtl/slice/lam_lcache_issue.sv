@@ -63,6 +63,7 @@ module lam_lcache_issue
     output logic [ LOCK_IDX_W-1:0] issue_lock_final_lock,
     output logic                   issue_lock_final_fill,
     output logic [CACHE_IDX_W-1:0] issue_lock_final_entry,
+    output logic                   issue_lock_final_evict,
 
     // holder masks of READ_S and EVICT
     output logic [LOCK_IDX_W-1:0] issue_lock_grant_lock,
@@ -186,6 +187,11 @@ module lam_lcache_issue
   logic head_evict;
 
   assign head_evict = (head.kind.cls == CL_EVICT);
+
+  // Without a read return a final slot at D0 is the ready head's, so its
+  // kind is known from the head alone, ahead of the slot choice. The lock
+  // table's handoff wait takes it at its very end.
+  assign issue_lock_final_evict = !ret_valid && head_evict;
   assign head_fold = head.cached && !head_evict && (tag_issue_info.state == CS_ACCUM)
       && (head.kind.acc != tag_issue_info.fmt);
 

@@ -108,6 +108,7 @@ module lam_lock
     input  logic                  issue_lock_holder_add,
     input  logic [LOCK_IDX_W-1:0] issue_lock_holder_lock,
     input  logic [    HOST_W-1:0] issue_lock_holder_host,
+    input  logic                  issue_lock_final_evict,
 
     // cache entry no longer locked
     output logic                   lock_tag_unpin_valid,
@@ -179,30 +180,32 @@ module lam_lock
   // An EVICT hands its line over at its own slot at D0, which removes its
   // host from the mask only at the clock edge. The wait of a handoff at D0
   // therefore leaves that host out already, so that a change right behind
-  // the last holder's EVICT goes ahead in that cycle.
+  // the last holder's EVICT goes ahead in that cycle. The EVICT's host comes
+  // from a request buffer read behind the ready head, too late for the
+  // entries, so each entry offers its sole live holder instead and the host
+  // is compared with it after the select.
   logic [ENTRIES-1:0] holders_live;  // an unmarked host holds the line
-  logic [ENTRIES-1:0] holders_kept;  // one still holds it after this cycle's EVICT
   logic [ENTRIES-1:0] next_wait;
-  logic [ENTRIES-1:0] final_wait;  // wait of a handoff at D0
-  logic [NUM_HOSTS-1:0] evict_host;
-
-  assign evict_host = (issue_lock_holder_valid && !issue_lock_holder_add)
-      ? (NUM_HOSTS'(1) << issue_lock_holder_host) : '0;
+  logic [ENTRIES-1:0] sole_wait;  // only one live holder keeps the next owner waiting
+  logic [ENTRIES-1:0][HOST_W-1:0] sole_host;
 
   always_comb begin
     for (int lock = 0; lock < ENTRIES; lock++) begin
-      logic evict_here;
+      logic [NUM_HOSTS-1:0] live;
       logic other_wait;
-      evict_here = (issue_lock_holder_lock == LOCK_IDX_W'(lock));
-      holders_live[lock] = (holders_q[lock] & ~csr_lock_unresp) != '0;
-      holders_kept[lock] = (holders_q[lock] & ~csr_lock_unresp
-          & ~(evict_here ? evict_host : '0)) != '0;
+      live = holders_q[lock] & ~csr_lock_unresp;
+      holders_live[lock] = live != '0;
       other_wait = bi_q[lock] || recall_q[lock]
           || ((next_q[lock].kind.cls == CL_READ_S) && reserve_q[lock]);
       next_wait[lock] = other_wait
           || (changes_class(next_q[lock].kind.cls) && holders_live[lock]);
-      final_wait[lock] = other_wait
-          || (changes_class(next_q[lock].kind.cls) && holders_kept[lock]);
+      sole_wait[lock] = !other_wait && holders_live[lock] && ((live & (live - 1'b1)) == '0);
+      sole_host[lock] = '0;
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (live[host]) begin
+          sole_host[lock] |= HOST_W'(host);
+        end
+      end
     end
   end
 
@@ -366,9 +369,17 @@ module lam_lock
         && (intake_lock_reserve_lock == handoff_lock[port]) && (successor.kind.cls == CL_READ_S);
     assign granted_here = issue_lock_holder_valid && issue_lock_holder_add
         && (issue_lock_holder_lock == handoff_lock[port]) && changes_class(successor.kind.cls);
-    assign handoff_wait[port] = LAM_BI
-        && (((port == 0) ? final_wait[handoff_lock[port]] : next_wait[handoff_lock[port]])
-            || reserving_here || granted_here);
+    if (port == 0) begin : gen_evict_host
+      logic evict_frees;
+
+      assign evict_frees = issue_lock_final_evict && sole_wait[handoff_lock[port]]
+          && (sole_host[handoff_lock[port]] == issue_lock_holder_host);
+      assign handoff_wait[port] = LAM_BI
+          && ((next_wait[handoff_lock[port]] && !evict_frees) || reserving_here || granted_here);
+    end else begin : gen_release_wait
+      assign handoff_wait[port] = LAM_BI
+          && (next_wait[handoff_lock[port]] || reserving_here || granted_here);
+    end
     assign handoff_go[port] = handoff[port] && !handoff_wait[port];
     assign handoff_park[port] = handoff[port] && handoff_wait[port];
 
@@ -717,7 +728,8 @@ module lam_lock
         bi_lock_done_valid, bi_lock_done_lock, issue_lock_grant_lock, issue_lock_grant_host,
         issue_lock_holder_valid, issue_lock_holder_add, issue_lock_holder_lock,
         issue_lock_holder_host, way_freed, way_line, holders_live, next_wait, handoff_park, hit_q,
-        way_q, recall_slot_q, park_q, unpinned_q, unpin_go, unpin_lock, append_fresh};
+        way_q, recall_slot_q, park_q, unpinned_q, unpin_go, unpin_lock, append_fresh,
+        issue_lock_final_evict, sole_wait, sole_host};
 
     assign hit_q = '0;
     assign way_q = '0;

@@ -170,6 +170,7 @@ module lam_slice
   logic                                               issue_lock_holder_add;
   logic            [ LOCK_IDX_W-1:0]                  issue_lock_holder_lock;
   logic            [     HOST_W-1:0]                  issue_lock_holder_host;
+  logic                                               issue_lock_final_evict;
 
   // SNOOP FILTER AND BI TRACKER
   logic                                               intake_sfilt_lookup_valid;
@@ -539,6 +540,7 @@ module lam_slice
       .issue_lock_holder_add   (issue_lock_holder_add),
       .issue_lock_holder_lock  (issue_lock_holder_lock),
       .issue_lock_holder_host  (issue_lock_holder_host),
+      .issue_lock_final_evict  (issue_lock_final_evict),
       .lock_tag_unpin_valid    (lock_tag_unpin_valid),
       .lock_tag_unpin_entry    (lock_tag_unpin_entry),
       .lock_rbuf_link_valid    (lock_rbuf_link_valid),
@@ -694,6 +696,7 @@ module lam_slice
       .issue_lock_final_lock     (issue_lock_final_lock),
       .issue_lock_final_fill     (issue_lock_final_fill),
       .issue_lock_final_entry    (issue_lock_final_entry),
+      .issue_lock_final_evict    (issue_lock_final_evict),
       .issue_lock_grant_lock     (issue_lock_grant_lock),
       .issue_lock_grant_host     (issue_lock_grant_host),
       .lock_issue_grantable      (lock_issue_grantable),
