@@ -1120,9 +1120,13 @@ the way is unpinned, once the mask can no longer change. That is when the
 last owner has issued its final slot or had its write response and no
 waiter is behind it. Such an entry still waits in the release queue, and a
 backlog there would keep the way pinned past the owner's response. One such
-entry per cycle therefore writes back, picked by round robin, in every cycle
-in which the free from the release queue does not write, and the entry then
-has no hit. An entry freed before its turn writes back at the free. A
+entry per cycle therefore writes back, in every cycle in which the free
+from the release queue does not write, and the entry then has no hit. The
+entry is picked by round robin into a register, and the write is made in the
+next cycle, so that neither the arbiter nor a select by its grant drives the
+filter's release port. The entry is checked again in that cycle, and a pick
+whose entry has since gained a waiter, been freed or left the queue, or
+which meets a free that writes, is dropped and picked again later. An entry freed before its turn writes back at the free. A
 request appended to an entry whose mask has gone back copies its own
 lookup, as an allocation does, and pins the way again. The write compares
 no tag. A pinned way

@@ -883,6 +883,9 @@ module lam_lock_formal
           assert (dut.gen_holders.final_q[lock] && (waiters_q[lock] == '0) && !dut.hit_q[lock]);
         end
       end
+      if (dut.gen_holders.unpin_held_q) begin
+        assert (dut.unpin_lock_q < LOCK_IDX_W'(ENTRIES));
+      end
       if (reserve_valid_q) begin
         if (fresh_valid_q) begin
           assert ((fresh_id_q == reserve_id_q) && (fresh_lock_q == reserve_lock_q));

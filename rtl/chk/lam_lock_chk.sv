@@ -63,7 +63,7 @@ module lam_lock_chk
     input logic       [RECALL_IDX_W-1:0]                 sfilt_lock_recall_slot,
     input logic                                          lock_sfilt_release_valid,
     input logic                                          unpin_go,
-    input logic       [ LOCK_IDX_W-1:0]                  unpin_lock,
+    input logic       [ LOCK_IDX_W-1:0]                  unpin_lock_q,
     input logic       [    ENTRIES-1:0]                  unpinned_q,
     input logic                                          append_fresh,
     input logic                                          intake_lock_reserve_done,
@@ -433,8 +433,8 @@ module lam_lock_chk
   // no way until a request is appended to it.
   free_writes_back_a :
   assert property (lock_sfilt_release_valid |-> unpin_go
-      ? (releasing_q[unpin_lock] && !owned_q[unpin_lock] && !next_valid_q[unpin_lock]
-         && hit_q[unpin_lock] && !(release_valid && (release_lock == unpin_lock)))
+      ? (releasing_q[unpin_lock_q] && !owned_q[unpin_lock_q] && !next_valid_q[unpin_lock_q]
+         && hit_q[unpin_lock_q] && !(release_valid && (release_lock == unpin_lock_q)))
       : (release_free && hit_q[release_lock] && !unpinned_q[release_lock]));
 
   for (genvar lock = 0; lock < ENTRIES; lock++) begin : gen_unpinned
@@ -710,7 +710,7 @@ bind lam_lock lam_lock_chk #(
     .sfilt_lock_recall_slot  (sfilt_lock_recall_slot),
     .lock_sfilt_release_valid(lock_sfilt_release_valid),
     .unpin_go                (unpin_go),
-    .unpin_lock              (unpin_lock),
+    .unpin_lock_q            (unpin_lock_q),
     .unpinned_q              (unpinned_q),
     .append_fresh            (append_fresh),
     .intake_lock_reserve_done(intake_lock_reserve_done),

@@ -165,7 +165,7 @@ module lam_lock
   // filter from the release queue, and a request appended to it afterwards
   // takes the line's filter state from its own lookup.
   logic                  unpin_go;
-  logic [LOCK_IDX_W-1:0] unpin_lock;
+  logic [LOCK_IDX_W-1:0] unpin_lock_q;
   logic                  append_fresh;
 
   lam_link_t                                 new_link;
@@ -501,7 +501,7 @@ module lam_lock
         : (reborn ? holders_q[release_lock] : sfilt_lock_holders) & ~csr_lock_unresp;
     assign alloc_recall = !reborn && sfilt_lock_recalling;
 
-    assign append_here = unpinned_q[intake_lock] || (unpin_go && (unpin_lock == intake_lock));
+    assign append_here = unpinned_q[intake_lock] || (unpin_go && (unpin_lock_q == intake_lock));
     assign append_fresh = intake_append && append_here;
     assign lock_sfilt_pin_valid = ((intake_alloc && !reborn) || append_fresh) && sfilt_lock_hit;
     assign lock_sfilt_pin_way = sfilt_lock_way;
@@ -524,33 +524,81 @@ module lam_lock
     // a cycle in which the free from the release queue does not write.
     // Without this the way would stay pinned until the entry leaves the
     // queue, which a backlog there can hold past the response.
+    //
+    // The round-robin pick is registered, and the write goes out in the
+    // next cycle from the registered index, so that neither the arbiter nor
+    // a select by its grant lies on the filter's release port. The entry is
+    // checked again in that cycle, and a pick that no longer qualifies, or
+    // that meets a free that writes, is dropped and comes round again.
     logic [ENTRIES-1:0] final_q;  // in the release queue after a final slot or write response
     logic [ENTRIES-1:0] unpin_want;
+    logic [ENTRIES-1:0] unpin_request;
     logic unpin_valid;
     logic [ENTRIES-1:0] unused_unpin_pick;
+    logic [LOCK_IDX_W-1:0] unpin_pick;
+    logic unpin_held_q;  // unpin_lock_q holds a pick
     logic free_writes;
 
     assign unpin_want = final_q & ~next_valid_q & hit_q;
-    assign free_writes = release_free && hit_q[release_lock];
-    assign unpin_go = unpin_valid && !free_writes && !(release_valid && (release_lock == unpin_lock));
+
+    always_comb begin
+      for (int lock = 0; lock < ENTRIES; lock++) begin
+        unpin_request[lock] = unpin_want[lock]
+            && !(unpin_held_q && (unpin_lock_q == LOCK_IDX_W'(lock)));
+      end
+    end
 
     lam_rr_arb #(
         .N(ENTRIES)
     ) unpin_arb (
         .clk         (clk),
         .rst_n       (rst_n),
-        .request     (unpin_want),
-        .grant_enable(unpin_go),
+        .request     (unpin_request),
+        .grant_enable(1'b1),
         .grant_valid (unpin_valid),
         .grant       (unused_unpin_pick),
-        .grant_index (unpin_lock)
+        .grant_index (unpin_pick)
     );
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        unpin_held_q <= 1'b0;
+      end else begin
+        unpin_held_q <= unpin_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (unpin_valid) begin
+        unpin_lock_q <= unpin_pick;
+      end
+    end
+
+    assign free_writes = release_free && hit_q[release_lock];
+    assign unpin_go = unpin_held_q && unpin_want[unpin_lock_q] && !free_writes
+        && !(release_valid && (release_lock == unpin_lock_q));
+
     // FREE
+    // Each source selects its own fields, and the two meet in one mux at the
+    // port.
+    logic [LINE_ADDR_W-1:0] freeing_line;
+    logic [SFILT_WAY_W-1:0] freeing_way;
+    logic [NUM_HOSTS-1:0] freeing_holders;
+    logic [LINE_ADDR_W-1:0] unpin_line;
+    logic [SFILT_WAY_W-1:0] unpin_way;
+    logic [NUM_HOSTS-1:0] unpin_holders;
+
+    assign freeing_line = line_q[release_lock];
+    assign freeing_way = way_q[release_lock];
+    assign freeing_holders = holders_q[release_lock];
+    assign unpin_line = line_q[unpin_lock_q];
+    assign unpin_way = way_q[unpin_lock_q];
+    assign unpin_holders = holders_q[unpin_lock_q];
+
     assign lock_sfilt_release_valid = (free_writes && !reborn) || unpin_go;
-    assign lock_sfilt_release_line = line_q[unpin_go ? unpin_lock : release_lock];
-    assign lock_sfilt_release_way = way_q[unpin_go ? unpin_lock : release_lock];
-    assign lock_sfilt_release_holders = holders_q[unpin_go ? unpin_lock : release_lock]
+    assign lock_sfilt_release_line = unpin_go ? unpin_line : freeing_line;
+    assign lock_sfilt_release_way = unpin_go ? unpin_way : freeing_way;
+    assign lock_sfilt_release_holders = (unpin_go ? unpin_holders : freeing_holders)
         & ~csr_lock_unresp;
 
     // GRANT AT D0
@@ -637,8 +685,8 @@ module lam_lock
           end
         end
         if (unpin_go) begin
-          hit_q[unpin_lock] <= 1'b0;
-          unpinned_q[unpin_lock] <= 1'b1;
+          hit_q[unpin_lock_q] <= 1'b0;
+          unpinned_q[unpin_lock_q] <= 1'b1;
         end
         for (int lock = 0; lock < ENTRIES; lock++) begin
           if (sfilt_lock_recall_done_valid && (recall_slot_q[lock] == sfilt_lock_recall_done_slot))
@@ -728,7 +776,7 @@ module lam_lock
         bi_lock_done_valid, bi_lock_done_lock, issue_lock_grant_lock, issue_lock_grant_host,
         issue_lock_holder_valid, issue_lock_holder_add, issue_lock_holder_lock,
         issue_lock_holder_host, way_freed, way_line, holders_live, next_wait, handoff_park, hit_q,
-        way_q, recall_slot_q, park_q, unpinned_q, unpin_go, unpin_lock, append_fresh,
+        way_q, recall_slot_q, park_q, unpinned_q, unpin_go, unpin_lock_q, append_fresh,
         issue_lock_final_evict, sole_wait, sole_host};
 
     assign hit_q = '0;
@@ -742,7 +790,7 @@ module lam_lock
     assign blocked_q = '0;
     assign unpinned_q = '0;
     assign unpin_go = 1'b0;
-    assign unpin_lock = '0;
+    assign unpin_lock_q = '0;
     assign append_fresh = 1'b0;
     assign lock_sfilt_pin_valid = 1'b0;
     assign lock_sfilt_pin_way = '0;
