@@ -583,10 +583,10 @@ module lam_lock
     // port.
     logic [LINE_ADDR_W-1:0] freeing_line;
     logic [SFILT_WAY_W-1:0] freeing_way;
-    logic [NUM_HOSTS-1:0] freeing_holders;
+    logic [  NUM_HOSTS-1:0] freeing_holders;
     logic [LINE_ADDR_W-1:0] unpin_line;
     logic [SFILT_WAY_W-1:0] unpin_way;
-    logic [NUM_HOSTS-1:0] unpin_holders;
+    logic [  NUM_HOSTS-1:0] unpin_holders;
 
     assign freeing_line = line_q[release_lock];
     assign freeing_way = way_q[release_lock];
