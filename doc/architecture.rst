@@ -1090,9 +1090,13 @@ parked. At a handoff the lock simply stays with the entry, and a new owner at
 Intake 3 moves into the entry's next field as if it had been appended to an
 entry without owner. Each entry works out from its own flops whether its
 next owner must wait, so a route selects one bit by lock index, in parallel
-with the select of the next owner's record. At D0 the select takes a second
-per-entry bit that leaves out the EVICT's host. Two changes of the same
-cycle are added after the select: a READ_S granted by the final slot that hands
+with the select of the next owner's record. At D0 the select also takes
+whether the entry's wait rests on one live holder alone, and which host that
+is. The EVICT's host is compared with it after the select, because that host
+is read from the request buffer behind the ready head and comes too late for
+the entries. Whether the final slot is an EVICT's is known from the ready
+head, ahead of the slot choice. Two changes of the same cycle are added
+after the select: a READ_S granted by the final slot that hands
 over, and a reservation that Intake 3 has just seen start a recall. A parked
 entry asks lam_bi_trk for BIs once its recall wait is over, one entry per
 cycle by round robin. One parked entry per cycle whose wait has ended goes
@@ -1116,9 +1120,13 @@ the way is unpinned, once the mask can no longer change. That is when the
 last owner has issued its final slot or had its write response and no
 waiter is behind it. Such an entry still waits in the release queue, and a
 backlog there would keep the way pinned past the owner's response. One such
-entry per cycle therefore writes back, picked by round robin, in every cycle
-in which the free from the release queue does not write, and the entry then
-has no hit. An entry freed before its turn writes back at the free. A
+entry per cycle therefore writes back, in every cycle in which the free
+from the release queue does not write, and the entry then has no hit. The
+entry is picked by round robin into a register, and the write is made in the
+next cycle, so that neither the arbiter nor a select by its grant drives the
+filter's release port. The entry is checked again in that cycle, and a pick
+whose entry has since gained a waiter, been freed or left the queue, or
+which meets a free that writes, is dropped and picked again later. An entry freed before its turn writes back at the free. A
 request appended to an entry whose mask has gone back copies its own
 lookup, as an allocation does, and pins the way again. The write compares
 no tag. A pinned way

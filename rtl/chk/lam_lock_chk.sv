@@ -56,13 +56,14 @@ module lam_lock_chk
     input logic                                          issue_lock_holder_add,
     input logic       [ LOCK_IDX_W-1:0]                  issue_lock_holder_lock,
     input logic       [     HOST_W-1:0]                  issue_lock_holder_host,
+    input logic                                          issue_lock_final_evict,
     input logic                                          sfilt_lock_hit,
     input logic       [SFILT_WAY_W-1:0]                  sfilt_lock_way,
     input logic                                          sfilt_lock_recalling,
     input logic       [RECALL_IDX_W-1:0]                 sfilt_lock_recall_slot,
     input logic                                          lock_sfilt_release_valid,
     input logic                                          unpin_go,
-    input logic       [ LOCK_IDX_W-1:0]                  unpin_lock,
+    input logic       [ LOCK_IDX_W-1:0]                  unpin_lock_q,
     input logic       [    ENTRIES-1:0]                  unpinned_q,
     input logic                                          append_fresh,
     input logic                                          intake_lock_reserve_done,
@@ -259,6 +260,16 @@ module lam_lock_chk
   assume property (issue_lock_holder_valid |-> owned_q[issue_lock_holder_lock]
       && (owner_class_q[issue_lock_holder_lock] == (issue_lock_holder_add ? CL_READ_S : CL_EVICT)));
 
+  // An EVICT removes its host at its own final slot at D0, and the kind of
+  // a final slot is known ahead of the slot choice.
+  evict_at_final_m :
+  assume property (issue_lock_holder_valid && !issue_lock_holder_add |->
+      issue_lock_final_valid && (issue_lock_final_lock == issue_lock_holder_lock));
+
+  final_evict_kind_m :
+  assume property (issue_lock_final_valid |->
+      (issue_lock_final_evict == (issue_lock_holder_valid && !issue_lock_holder_add)));
+
   // CANDIDATES
   // Entry row * WAYS + w is the candidate of way w at that row. The row
   // hash is checked at the package's size only, against a second form of it
@@ -422,8 +433,8 @@ module lam_lock_chk
   // no way until a request is appended to it.
   free_writes_back_a :
   assert property (lock_sfilt_release_valid |-> unpin_go
-      ? (releasing_q[unpin_lock] && !owned_q[unpin_lock] && !next_valid_q[unpin_lock]
-         && hit_q[unpin_lock] && !(release_valid && (release_lock == unpin_lock)))
+      ? (releasing_q[unpin_lock_q] && !owned_q[unpin_lock_q] && !next_valid_q[unpin_lock_q]
+         && hit_q[unpin_lock_q] && !(release_valid && (release_lock == unpin_lock_q)))
       : (release_free && hit_q[release_lock] && !unpinned_q[release_lock]));
 
   for (genvar lock = 0; lock < ENTRIES; lock++) begin : gen_unpinned
@@ -692,13 +703,14 @@ bind lam_lock lam_lock_chk #(
     .issue_lock_holder_add   (issue_lock_holder_add),
     .issue_lock_holder_lock  (issue_lock_holder_lock),
     .issue_lock_holder_host  (issue_lock_holder_host),
+    .issue_lock_final_evict  (issue_lock_final_evict),
     .sfilt_lock_hit          (sfilt_lock_hit),
     .sfilt_lock_way          (sfilt_lock_way),
     .sfilt_lock_recalling    (sfilt_lock_recalling),
     .sfilt_lock_recall_slot  (sfilt_lock_recall_slot),
     .lock_sfilt_release_valid(lock_sfilt_release_valid),
     .unpin_go                (unpin_go),
-    .unpin_lock              (unpin_lock),
+    .unpin_lock_q            (unpin_lock_q),
     .unpinned_q              (unpinned_q),
     .append_fresh            (append_fresh),
     .intake_lock_reserve_done(intake_lock_reserve_done),
