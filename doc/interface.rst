@@ -51,7 +51,7 @@ the least significant end (``host_req[3]`` is host 3's request).
    * - ``host_req``
      - in
      - lam_host_req_t [7:0]
-     - Request payload (645 bits each)
+     - Request payload (646 bits each)
    * - ``host_rsp_valid``
      - out
      - [7:0]
@@ -63,7 +63,7 @@ the least significant end (``host_req[3]`` is host 3's request).
    * - ``host_rsp``
      - out
      - lam_host_rsp_t [7:0]
-     - Response payload (531 bits each)
+     - Response payload (534 bits each)
    * - ``bi_valid``
      - out
      - [7:0]
@@ -121,7 +121,7 @@ the least significant end (``host_req[3]`` is host 3's request).
    * - ``trace``
      - out
      - lam_trace_t [1:0]
-     - Commit-trace record (84 bits each)
+     - Commit-trace record (91 bits each)
    * - ``irq``
      - out
      - 1
@@ -151,6 +151,8 @@ cached lines, with their accumulators and sticky flags, are lost, and a slot
 in the pipeline at the reset emits no trace record. What memory holds after
 the reset is up to the memory. If it keeps its contents, a line with a write
 outstanding at the reset may hold its old or its new data and poison.
+A reset also drops the two-line operations in flight and a first half that
+waits for its second (see Two-line operations).
 
 Reset also empties the snoop filter and clears BI_UNRESP, and the BIs in
 flight are dropped. Hosts are reset with the engine and must drop every copy
@@ -190,12 +192,12 @@ the ports show.
        slot per cycle, and each slot emits one trace record nine cycles after
        it issues, so the trace shows the slots in issue order. A request's
        own slot emits its ``TR_OP`` record. Folds, writebacks, poison
-       rewrites and FLUSH completions have slots of their own. The eviction or
-       walk writeback of an Accumulating line folds and writes it in one
-       slot, the fold-and-writeback slot
+       rewrites, probes and FLUSH completions have slots of their own. The
+       eviction or walk writeback of an Accumulating line folds and writes
+       it in one slot, the fold-and-writeback slot
    * - Trace records
-     - ``TR_OP``, ``TR_FOLD``, ``TR_WRITEBACK``, ``TR_FLUSH`` and
-       ``TR_POISON_WB``, see Commit trace
+     - ``TR_OP``, ``TR_FOLD``, ``TR_WRITEBACK``, ``TR_FLUSH``,
+       ``TR_POISON_WB`` and ``TR_PROBE``, see Commit trace
    * - Lock entry, owner, waiter
      - A line with requests taken in and not finished has a lock entry in its
        slice. The first request taken in for a line without an entry becomes
@@ -205,7 +207,8 @@ the ports show.
      - The owner passes the lock to the next waiter when its own slot issues.
        A WRITE miss passes it at its write response, and a READ miss
        answered with an error at the poison rewrite's last write response
-       (the reissue's, if the first attempt fails). The
+       (the reissue's, if the first attempt fails). A WRITE or fetching
+       half of a pair that votes yes passes it at its final slot. The
        entry is freed when the lock is passed with no waiter. Lock-grant
        order is intake order
    * - Locked line
@@ -220,8 +223,9 @@ the ports show.
    * - Changing operation
      - WRITE, the fetching ops (FETCH_ADD, FETCH_FADD, SWAP, FETCH_MIN,
        FETCH_MAX, CAS) and the posted ops (ADD_P, MIN_P, MAX_P, FADD_P), by
-       opcode alone. A failed CAS or an all-zero mask still counts. READ,
-       READ_S, EVICT, FLUSH and intake-error requests never change a line
+       opcode alone. A failed CAS, an all-zero mask and a half of a pair
+       that is not applied still count. READ, READ_S, EVICT, FLUSH and
+       intake-error requests never change a line
    * - Copy, holder
      - A host keeps a copy of a line from a READ_S response with the grant
        bit set. The host is then a holder of the line until it drops the copy
@@ -237,9 +241,17 @@ the ports show.
        to make room for another, or an extent update removes hosts
    * - Marked host
      - A host whose bit is set in BI_UNRESP after a BI timed out
+   * - Pair, half
+     - A two-line operation and one of its two request messages, one for each
+       line of an aligned 128-byte block (see Two-line operations)
+   * - Vote, decision, probe
+     - Each half of a pair votes whether its line lets the pair take effect,
+       fetching halves in a probe slot. The pair is decided applied once
+       both halves vote yes, and not applied once either votes no. A half's
+       final slot is the slot that answers it
    * - Build options
-     - LAM_COMBINE, LAM_HALF, LAM_ECC, LAM_CAS128 and LAM_BI, see Build
-       options
+     - LAM_COMBINE, LAM_HALF, LAM_ECC, LAM_CAS128, LAM_BI and LAM_PAIR, see
+       Build options
    * - Idle
      - No request accepted at a host port and not yet answered there, no BI
        presented or waiting to be presented (a BI that a marked host leaves
@@ -252,13 +264,16 @@ Host requests and responses
 Packing follows SystemVerilog packed struct order, the first field most
 significant.
 
-.. list-table:: lam_host_req_t (645 bits)
+.. list-table:: lam_host_req_t (646 bits)
    :header-rows: 1
    :widths: 14 14 72
 
    * - Field
      - Bits
      - Meaning
+   * - ``pair``
+     - [645]
+     - Half of a pair, the first if PA[6] is 0 (see Two-line operations)
    * - ``op``
      - [644:641]
      - Opcode, ``lam_op_e``
@@ -281,13 +296,22 @@ significant.
      - [511:0]
      - Line data, byte i in data[8i+7:8i]
 
-.. list-table:: lam_host_rsp_t (531 bits)
+.. list-table:: lam_host_rsp_t (534 bits)
    :header-rows: 1
    :widths: 14 14 72
 
    * - Field
      - Bits
      - Meaning
+   * - ``pair``
+     - [533]
+     - The request had ``pair`` set
+   * - ``half``
+     - [532]
+     - With ``pair`` set, PA[6] of the request. 0 otherwise
+   * - ``applied``
+     - [531]
+     - The pair took effect on both lines. 0 for a single request
    * - ``tag``
      - [530:523]
      - Tag of the request
@@ -335,10 +359,18 @@ extent is PA[40:28].
      - 3
      - Opcode or type not legal or not in this build (READ_S and EVICT
        without LAM_BI), misaligned element, partly masked element, poison set
-       on an op other than WRITE, READ, READ_S, EVICT or FLUSH
+       on an op other than WRITE, READ, READ_S, EVICT or FLUSH. Also a
+       message that fails the pair checks of its port
    * - ``ST_MEM_ERR``
      - 4
      - The request's own memory access got SLVERR or DECERR
+   * - ``ST_RETRY``
+     - 5
+     - Half of a pair that was not applied because one of its halves met a
+       full cache set. The host may send the pair again
+   * - ``ST_NOT_APPLIED``
+     - 6
+     - Half of a pair that was not applied because of the other half
 
 The checks are made at intake in the order decode, request, access, and the
 first failing one gives the status. These three are the intake errors. A
@@ -347,11 +379,13 @@ sticky flags or snoop filter, and its response has data, poison, match, grant
 and flags zero.
 ``ST_MEM_ERR`` is not an intake error. A request answered with it was ordered
 and executed like any other, and its response is given under Poison and
-errors. Codes 5 to 7 are never returned.
+errors. ``ST_RETRY`` and ``ST_NOT_APPLIED`` are returned only to halves of a
+pair, and code 7 is never returned.
 
 A host may have many requests outstanding, each with a tag. A tag is
 outstanding from the cycle its request leaves the port's ingress register
-(see Flow control) until its response is transferred. A request whose tag is
+(see Flow control) until its response is transferred, or for a pair until
+both responses are transferred. A request whose tag is
 outstanding is not rejected. It is accepted and held in the ingress register,
 so ``host_req_ready`` stays low and the host's later requests wait, until the
 cycle after the earlier response has been transferred. Responses are matched
@@ -359,7 +393,8 @@ by tag. The hit path takes 15 cycles: a request accepted in cycle 0
 to a cached line with no other traffic has its response valid in cycle 15.
 This holds for READ_S and EVICT too, and for a changing operation whose line
 has no holder that is not marked, because the filter lookup and the holder
-check add no cycle.
+check add no cycle. The responses of pairs are timed under Two-line
+operations.
 
 Operations
 ----------
@@ -433,8 +468,8 @@ Operations
      - ignored, with LAM_BI
      - Tells the engine that the host has dropped its copy
 
-Opcode 15 and the pairs not listed get ``ST_REQUEST_ERR``. So do READ_S and
-EVICT without LAM_BI, CAS.B128 without LAM_CAS128 and FADD_P.BF16 or
+Opcode 15 and the combinations not listed get ``ST_REQUEST_ERR``. So do
+READ_S and EVICT without LAM_BI, CAS.B128 without LAM_CAS128 and FADD_P.BF16 or
 FADD_P.F16 without LAM_HALF.
 Add, swap and CAS ignore signedness. SWAP and CAS on F32 and F64 work on bits
 and raise no flags.
@@ -532,6 +567,12 @@ compares and stores 16 bytes.
      - 0
      - 0
      - OR of the sticky flags of the lines it wrote, see Flush
+   * - Halves of a pair
+     - As for the single-line op when the pair is applied, see Two-line
+       operations
+     - CAS: 1 if both stored
+     - As for the single-line op when applied, else 0 with the sticky flags
+       kept
 
 The response's poison bit is set for a READ, READ_S, fetching op or posted op
 whose line is poisoned, and is 0 for WRITE, EVICT, FLUSH and intake errors.
@@ -649,6 +690,11 @@ gives each error and what is seen afterwards.
    * - Decode, access or request error
      - Its status, everything else zero
      - None. Logged and counted
+   * - Half of a pair whose line is poisoned, whose fill fails or whose
+       partner votes no
+     - See Outcomes under Two-line operations
+     - Neither line of the pair changes. A fill installs its line as for an
+       atomic miss
    * - Fill (atomic or posted miss) answered SLVERR or DECERR
      - ``ST_MEM_ERR``, poison 1, no update, match 0, flags 0
      - Line cached Dirty and poisoned. Each waiter meets it: READ returns
@@ -781,7 +827,7 @@ Ordering
      - The FLUSH completes after each of them has entered its line, and
        after every in-range line they reached is in memory (see Flush)
    * - Non-posted requests of a host (READ, READ_S, EVICT, WRITE, fetching
-       ops), then a FLUSH of that host
+       ops, pairs), then a FLUSH of that host
      - Not ordered. The FLUSH does not wait for them, so memory at its
        response may or may not hold their effect, and its response may come
        before theirs. A host that needs them in memory waits for their
@@ -796,6 +842,14 @@ Ordering
    * - Two slices
      - Their traces are not ordered against each other. They serve disjoint
        lines
+   * - A pair, and any request or pair to either of its lines
+     - Take effect in the order in which the arbiters granted them, and the
+       two halves of a pair are granted in one cycle. Two pairs on one block
+       are in the same order in both slices (see Ordering under Two-line
+       operations)
+   * - The two responses of a pair
+     - Come in either order, and other responses of the host may come
+       between them
    * - Extent update, then requests to the extent
      - A request whose trace record appears on the trace port in or before
        the cycle in which the APB write completes (``apb_pready`` high with
@@ -860,7 +914,8 @@ is empty, and otherwise only in a cycle in which the request in that register
 moves on to the queue of its slice (PA[6]). The request moves on once its tag
 is not outstanding and that queue has room. A FLUSH needs room in both queues
 and also waits until the host's earlier FLUSH has its response valid at the
-port.
+port. The second half of a pair does not wait for its tag, and each half of a
+pair takes a place in the queue of its own slice.
 
 Each slice's arbiter grants at most one queue head per cycle, in round-robin
 order over the hosts, and heads that have waited 16 cycles go before the
@@ -876,6 +931,11 @@ others. A head is not granted while any of these holds:
   in a cycle in which an extent RAM copy is written, while its
   queue of intake-error slots is nearly full, and while an extent update
   walks its snoop filter (see Registers).
+
+The two halves of a pair are granted together, in one cycle, by the rules
+under Admission in Two-line operations, which also bound the waits of pairs
+and single requests. A half that waits for its partner holds the host's later
+requests to its slice like a held head.
 
 A held head holds only the host's later requests to the same slice, which
 wait in that slice's queue while the host's requests to the other slice go
@@ -934,7 +994,8 @@ Cache replacement
 Each slice caches lines in a set-associative cache of 8 ways. A 256-line slice
 has 32 sets and a 64-line slice has 8, and the set of a line is PA[11:7] or
 PA[9:7]. READ and WRITE misses do not allocate a way. An atomic or posted op
-that misses allocates one when the slice chooses its victim. A way has room
+that misses, and a WRITE half of a pair that misses, allocates one when the
+slice chooses its victim. A way has room
 for the line's accumulator, so it holds 128 bytes for a 64-byte line. Each
 way is in
 one of the states below. A state changes when the slot that changes it
@@ -971,7 +1032,9 @@ issues, nine cycles before that slot's record is on the trace port.
 
 A READ never changes a line's state, and a fetching or posted op on a
 poisoned line leaves it unchanged. A Clean line therefore stays Clean only
-until a WRITE, fetching op or posted op reaches it.
+until a WRITE, fetching op or posted op reaches it. A half of a pair that is
+not applied leaves its line's state unchanged, and its probe changes it only
+as a fill or an ECC error does.
 
 Each set keeps a pseudo-LRU tree of seven bits. Node 0 chooses between ways 0
 to 3 (0) and ways 4 to 7 (1). Nodes 1 and 2 choose between the two pairs of
@@ -993,10 +1056,13 @@ one of them holds no line, the lowest-numbered such way is taken. Otherwise
 the tree is followed from node 0, and at each node the side that the node
 points to is taken unless that side holds no candidate way. A miss that finds
 no candidate waits and tries again, with no record. Once it has waited 64
-cycles it raises a hold on its cache set (counted in ``set_hold``), and the
-arbiter grants no request to that set until the miss has its way. A Dirty or
-Accumulating victim is written back (``TR_WRITEBACK`` with op 0) and a Clean
-one is dropped without a record.
+cycles, a single request raises a hold on its cache set (counted in
+``set_hold``), and the arbiter grants no request or pair to that set until the
+miss has its way. A half of a pair that has waited as long raises no hold. It
+stops waiting and votes for a retry, and while a hold is raised, the halves of
+pairs in that set that wait for their decisions withdraw (see Two-line
+operations). A Dirty or Accumulating victim is written back (``TR_WRITEBACK``
+with op 0) and a Clean one is dropped without a record.
 
 Victims are predictable from these rules when requests are sent one at a
 time. When a lock, fill, fold or writeback of the set is in flight near the
@@ -1115,9 +1181,11 @@ written again in between. The later walk ends after the earlier one, so that
 FLUSH also waits for the earlier walk's writeback if it is still in flight.
 
 Each slice's half emits a ``TR_FLUSH`` record, and the response is the join
-of the two. A half has ``ST_OK``, ``ST_MEM_ERR`` or ``ST_DECODE_ERR``, and
-poison 0. The response status is ``ST_DECODE_ERR`` if the halves have it
-(both do), else ``ST_MEM_ERR`` if either half has it, else ``ST_OK``. The
+of the two. A half has ``ST_OK``, ``ST_MEM_ERR``, ``ST_DECODE_ERR`` or, for
+a FLUSH that fails the pair checks of its port, ``ST_REQUEST_ERR``, and
+poison 0. The response status is ``ST_REQUEST_ERR`` or ``ST_DECODE_ERR`` if
+the halves have it (both do), else ``ST_MEM_ERR`` if either half has it, else
+``ST_OK``. The
 response flags are the OR of both halves, and its poison is 0.
 
 Each half counts as a request of its slice. It is counted in ``request`` and
@@ -1134,7 +1202,8 @@ and wait for no posted op or writeback of the slice, nor for the walker.
 Such a FLUSH accepted in cycle 0 while the block is idle has its
 ``TR_FLUSH`` records in cycle 14 and its response valid in cycle 16. At
 the port it still waits, like any FLUSH, until the host's earlier FLUSH has
-its response valid.
+its response valid. A FLUSH that fails the pair checks is handled in the same
+way, with ``ST_REQUEST_ERR`` in both halves (see Two-line operations).
 
 Back-invalidation
 -----------------
@@ -1493,6 +1562,298 @@ Lines that meet
    * - BI and a response of any request, same host
      - Not ordered
 
+Two-line operations
+-------------------
+
+With LAM_PAIR a host can apply one operation to both lines of an aligned
+128-byte block. The two lines differ only in PA[6], so they sit in different
+slices, and each slice applies the operation to its own line. The pair takes
+effect on both lines or on neither, and no access by any host sees one line
+changed by it and the other not. Without LAM_PAIR this section does not
+apply (see Build options).
+
+This section is specified ahead of its RTL. Release 1.1 does not contain
+two-line operations, and none of their tests has run.
+
+Messages
+~~~~~~~~
+
+A pair is two request messages with the ``pair`` bit set that the host sends
+one after the other, with no other message between them. The first half is
+for the line with PA[6] = 0 and the second half, for the line with PA[6] = 1,
+is the next message. The host may leave idle cycles between them. Both carry
+the same tag, opcode, element type and PA[51:7]. Each half carries the byte
+mask, data and PA[5:0] of its own line in the layout of the single-line
+operation (see Operand placement), so the elements of a fetching pair may sit
+at different offsets in the two lines.
+
+.. list-table:: Two-line forms
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Opcode
+     - Element types
+   * - ``OP_READ``, ``OP_WRITE``
+     - ignored
+   * - ``OP_FETCH_ADD``
+     - S32 U32 S64 U64
+   * - ``OP_FETCH_FADD``
+     - F32 F64
+   * - ``OP_SWAP``
+     - S32 U32 F32 S64 U64 F64
+   * - ``OP_FETCH_MIN``, ``OP_FETCH_MAX``
+     - S32 S64 U32 U64 F32 F64
+   * - ``OP_CAS``
+     - S32 U32 F32 S64 U64 F64, B128 with LAM_CAS128
+
+READ_S, EVICT, FLUSH and the posted operations have no two-line form. The
+two-line CAS is a double compare and swap. It compares the element of each
+line with that line's compare value and stores both new values only if both
+compares succeed.
+
+A pair is answered by two responses with its tag, one from each slice, in
+either order and not necessarily in consecutive cycles. Each response has
+``pair`` set, ``half`` equal to the PA[6] of the line it answers, and
+``applied`` set if the pair took effect. The tag is outstanding from the
+cycle in which the first half leaves the port's ingress register until both
+responses have been transferred, and the second half is not held for it.
+Each response leaves its slice like that of a single request, and the port
+does not join them.
+
+Port checks
+~~~~~~~~~~~
+
+A message with ``pair`` set and PA[6] = 0 opens a pair, and the next message
+closes it. The port takes the two as a pair only if all of these hold:
+
+- The second message has ``pair`` set, PA[6] = 1, and the tag, opcode,
+  element type and PA[51:7] of the first.
+- The opcode and element type have a two-line form in this build.
+- Neither half has a request error of its own: a misaligned element, or
+  poison set on a fetching operation.
+
+Otherwise both messages get ``ST_REQUEST_ERR``. So does a message with
+``pair`` set and PA[6] = 1 that does not close a pair. The message that
+closes a pair never opens another one, whatever its fields. The port decides
+as soon as the message after a first half is in its ingress register. Until
+then the first half waits at the head of its queue, so a host that sends a
+first half and nothing after it holds up only itself.
+
+A message that fails these checks is an intake error of the slice of its own
+PA[6], whatever its address, and it has no effect in either slice. It is
+counted in ``request_err``, and ``ERR_REQUEST`` records its own address and
+host. Its response has its own tag and echoes its ``pair`` bit and, with
+``pair`` set, its PA[6] in ``half``. A FLUSH among them is taken in by both
+slices as two request-error halves, and its response has
+``ST_REQUEST_ERR``. The message that closes a failed pair follows the tag
+rule of Host requests and responses, so if it carries the first half's tag it
+waits in the ingress register until the first half's response has been
+transferred.
+
+Decode and access errors of a pair are found at intake, as for a single
+request. Both halves have the same PA[51:41], host and extent, and they are
+checked against the same extent value (see Registers), so both get the same
+status.
+
+Admission
+~~~~~~~~~
+
+Each half waits in the port's queue for its slice. A pair is admitted when
+both slices grant its halves in the same cycle, and at most one pair is
+admitted per cycle. A pair is grantable in a cycle when both halves are at
+the heads of their queues, none of the holds of Flow control applies to
+either half in its own slice, and one of the 32 pair entries is free. A pair
+holds its entry from its admission until both halves have issued their final
+slots (below). A single request's head is grantable when none of the holds
+applies to it.
+
+The slice arbiters admit pairs by these rules:
+
+- In a cycle in which a pair is grantable, one grantable pair is admitted,
+  chosen in round-robin order over the hosts, unless a pair was admitted in
+  the previous cycle and a single request's head is grantable in either
+  slice.
+- A cycle that admits a pair grants no single request in either slice. In the
+  other cycles each slice grants single requests as under Flow control, and
+  pair halves are not candidates.
+
+Pairs and single requests therefore take turns when both wait. A pair that
+is grantable in every cycle from cycle t on is admitted no later than cycle
+t + 15, and a single request's head that is grantable in every cycle from
+cycle t on is granted no later than cycle t + 31. Heads and holds are not
+visible at the ports, so these bounds are checked by a monitor bound into
+the arbiter.
+
+The holds apply to the pair as a whole. In particular a pair whose extent has
+an update pending is not admitted, and a pair admitted before the update went
+pending is granted in both slices, so it is among the requests that the
+update waits for and never among those it holds.
+
+Slots and votes
+~~~~~~~~~~~~~~~
+
+Each half takes its slice's lock on its line like a single request, and at
+its turn in the lock order a changing half sends its BIs and waits for them
+as a single changing operation does (see Back-invalidation), whatever the
+pair's outcome. Then each half votes:
+
+- A READ half votes yes and is served by its READ slot. It hands its lock
+  over at that slot, as a READ does.
+- A WRITE half whose line is cached votes yes at once. A WRITE half that
+  misses allocates a way as an atomic does and fills its line in a probe slot,
+  whatever its mask, and votes yes.
+- A fetching half reads its line in a probe slot, after a fold or a fill as
+  for any owner. It votes no if the line is poisoned (also by a double-bit ECC
+  error that the probe finds or by an error of its fill) or, for CAS, if the
+  compare fails, and yes otherwise. The probe writes nothing to the line but
+  the fill, a corrected single-bit ECC error and the poison of a double-bit
+  one.
+- A half with an intake error votes no with its status.
+- A WRITE or fetching half whose miss waits too long for a cache way (see
+  Cache replacement) votes no for a retry.
+
+A half that votes no is answered at once. Its final slot is the probe, or a
+slot that only answers, and it hands its lock over like a single request. A
+WRITE or fetching half that votes yes keeps its line locked until its final
+slot, which issues once its pair is decided. The pair is decided applied when
+both halves have voted yes, and not applied as soon as either votes no. The
+final slot applies the operation if the pair is applied and otherwise writes
+nothing, and it answers the host. A final slot after an applied decision
+always applies. If its line has become poisoned since the probe (by a
+double-bit ECC error), the line stays poisoned and the response has poison 1.
+
+A half that has voted yes and waits for its decision withdraws while its
+slice holds its cache set (see Cache replacement), unless its pair has been
+decided. It then counts as a no vote for a retry.
+
+A pair whose lines are both cached, and that meets no other request in
+either slice's cache set while it is in flight, is never answered
+``ST_RETRY``. A pair sent again after ``ST_RETRY`` can be answered
+``ST_RETRY`` again while other traffic keeps its cache set locked, and the
+engine gives no bound on the number of retries.
+
+Outcomes
+~~~~~~~~
+
+A pair is applied if both halves vote yes. Each half is then answered as its
+single-line operation would be on its line (see Results), ``applied`` is 1
+and, for CAS, ``match`` is 1 in both responses. A READ or WRITE half whose own
+memory read fails has ``ST_MEM_ERR``, and its pair is still applied. A READ
+pair is therefore applied unless it has an intake error.
+
+A pair that is not applied changes neither line. Each half leaves its line's
+data, poison, state and sticky flags as they were, except for what its probe
+wrote and for poison from a double-bit ECC error that a slot finds. Both
+responses have ``applied`` 0, ``match`` 0 and flags 0. A half that voted no is
+answered by its own vote, and a half that voted yes by its partner's:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Vote
+     - Status
+     - data and poison
+   * - No, intake error
+     - That status
+     - 0
+   * - No, line poisoned at the probe
+     - ``ST_OK``
+     - poison 1
+   * - No, fill answered SLVERR or DECERR
+     - ``ST_MEM_ERR``
+     - poison 1
+   * - No, CAS compare failed
+     - ``ST_OK``
+     - Old element, poison 0
+   * - No, for a retry (waited for a cache way, or withdrew)
+     - ``ST_RETRY``
+     - 0
+   * - Yes, partner's CAS compare failed
+     - ``ST_OK``
+     - Old element, poison of the line at the final slot
+   * - Yes, partner voted for a retry
+     - ``ST_RETRY``
+     - 0
+   * - Yes, any other no vote of the partner
+     - ``ST_NOT_APPLIED``
+     - Old element (0 for WRITE), poison of the line at the final slot (0 for
+       WRITE)
+
+A failed double compare and swap thus returns both old elements with
+``match`` 0 in both responses. Both halves of a pair with an intake error get
+the same status. The status of a response depends only on the two votes, not
+on which half voted first.
+
+No error class is added. Messages that fail the port's checks are logged as
+``ERR_REQUEST``, and the memory and ECC errors of halves are logged and
+counted as those of single requests. BUILD shows the option, and four
+counters of each slice count pairs (see Registers).
+
+Ordering
+~~~~~~~~
+
+Each slice takes in requests in grant order, and the two halves of a pair are
+granted in one cycle, so a pair takes its place in the lock orders of both
+lines at once. Two pairs on one block have their ``TR_OP`` records in the
+same order in both slices. More generally, the two slices' ``TR_OP`` records,
+with the two records of each pair taken as one step, can be merged into one
+order that keeps the order of each slice and puts a request or pair whose
+response (for a pair, both responses) was transferred before another was
+accepted (for a pair, its first half) ahead of that other one. Every access
+therefore sees both lines of a pair as before it or both as after it, and a
+READ pair returns both lines as they were at one point of that order.
+
+Pairs are non-posted, so a FLUSH does not wait for them (see Ordering).
+
+Trace
+~~~~~
+
+Each half's slots carry ``pair`` 1 and the number of its pair entry in
+``pair_entry``. The entry is taken at admission and is free again once both
+halves have issued their final slots, and every record of one use of an entry
+appears on the trace port before any record of its next use. A half has
+exactly one ``TR_OP`` record, at its final slot, and at most one
+``TR_PROBE`` record ahead of it, for a probe that votes yes. A probe that
+votes no is the half's final slot and emits its ``TR_OP`` record. Whether a
+probe is the final slot depends on timing, so a checker must not expect a
+``TR_PROBE`` record. Fold records ahead of a probe, writebacks and poison
+rewrites have ``pair`` 0. A message that fails the port's checks is not part
+of a pair, and its record has ``pair`` 0.
+
+A checker replays a pair as follows:
+
+- It joins the two ``TR_OP`` records by ``pair_entry``, host and tag.
+- It replays each line in its slice's order and computes each half's vote
+  from the value of its line at the half's first record, ``TR_PROBE`` if it
+  has one and else ``TR_OP``. No record of another request's slot on the line
+  lies between a half's ``TR_PROBE`` and ``TR_OP`` records.
+- It holds the replay of each line at a half's ``TR_OP`` record until the
+  other half's record has appeared, then expects ``applied`` 1 in both
+  records if both votes are yes, applies both halves if so, and checks both
+  responses by the table above.
+- A half's memory read is at its ``TR_PROBE`` record when it has one, and its
+  ``TR_OP`` record repeats that record's miss bit. A WRITE half never writes
+  memory directly.
+
+Latency
+~~~~~~~
+
+On an idle engine, with both lines cached, plain and without holders, a pair
+whose second half is accepted in cycle a has both responses valid by cycle
+a + 16 for READ, a + 20 for WRITE and a + 28 for the fetching operations and
+CAS. These are rules for the RTL, not measured figures. A WRITE or fetching
+half that votes yes holds its line until its final slot, so the next request
+to that line waits at least until the pair is decided.
+
+Reset
+~~~~~
+
+A reset drops the pairs in flight with the other requests, clears the pair
+entries, and drops a first half that waits at its port for the message after
+it. The first message with ``pair`` set after the reset must therefore be a
+first half.
+
 AXI4 manager
 ------------
 
@@ -1606,7 +1967,7 @@ low), and a read returns the value in that cycle.
      - BUILD
      - RO
      - [0] LAM_COMBINE, [1] LAM_HALF, [2] LAM_ECC, [3] LAM_CAS128,
-       [4] LAM_BI, [31:16] cache lines per slice (256 or 64)
+       [4] LAM_BI, [5] LAM_PAIR, [31:16] cache lines per slice (256 or 64)
    * - 0x0008
      - STATUS
      - RO
@@ -1668,7 +2029,8 @@ c    Class               Reported for
 ===  ==================  ================================================
 
 Without LAM_BI, BI_TIMEOUT, BI_UNRESP, classes 8 and 9 and counters 17 to
-21 read 0 and ignore writes, and their offsets stay mapped.
+21 read 0 and ignore writes, and their offsets stay mapped. The same holds for
+counters 22 to 25 without LAM_PAIR.
 
 Each ERR_LOG record keeps the first error of its class since it was last
 cleared. A slice reports at most one error of each class per cycle. If both
@@ -1706,9 +2068,9 @@ requested after it and not of those already pending. BI_UNRESP is set by the
 engine and cleared only by software, which must reset the host first (see
 Unresponsive hosts).
 
-Each slice has 22 counters, one per field of ``lam_slice_evt_t`` in
-declaration order, at 4-byte steps from 0x200 + 0x80s. Offsets 0x258 to
-0x27F and 0x2D8 to 0x2FF are unmapped. A counter is 32 bits, wraps, and is
+Each slice has 26 counters, one per field of ``lam_slice_evt_t`` in
+declaration order, at 4-byte steps from 0x200 + 0x80s. Offsets 0x268 to
+0x27F and 0x2E8 to 0x2FF are unmapped. A counter is 32 bits, wraps, and is
 set by a write. A read whose setup cycle is four or more cycles after the
 block became idle (see Terms) sees every event, once the BI events still
 waiting in the slices (below) have been added.
@@ -1721,9 +2083,10 @@ i    Counter              Counts
 1    ``decode_err``       ``ST_DECODE_ERR`` requests and FLUSH halves
 2    ``access_err``       ``ST_ACCESS_ERR`` responses
 3    ``request_err``      ``ST_REQUEST_ERR`` responses
-4    ``hit``              ``TR_OP`` records with no intake error, miss 0.
-                          A waiter served from the line that a fill
-                          installed is a hit, and so is every EVICT
+4    ``hit``              ``TR_OP`` records with no intake error, miss 0
+                          and a status other than ``ST_RETRY``. A waiter
+                          served from the line that a fill installed is a
+                          hit, and so is every EVICT
 5    ``miss``             ``TR_OP`` records with miss 1
 6    ``eviction``         Victims that held a line, Clean ones too. Taking
                           an Invalid way is not counted
@@ -1749,7 +2112,19 @@ i    Counter              Counts
                           reservations and extent walks
 21   ``grant_refused``    ``TR_OP`` records of READ_S with no intake
                           error and grant 0
+22   ``pair_admitted``    Halves of admitted pairs taken in by the slice,
+                          intake errors included
+23   ``pair_applied``     ``TR_OP`` records with pair 1 and applied 1
+24   ``pair_failed``      ``TR_OP`` records with pair 1 and applied 0
+25   ``pair_retry``       ``TR_OP`` records with ``ST_RETRY``
 ===  ===================  ==============================================
+
+Counters 22 to 25 are at offsets 0x258 to 0x264 for slice 0 and 0x2D8 to
+0x2E4 for slice 1. Each slice counts the halves on its own lines, so once the
+block is idle both slices show the same four counts, and ``pair_admitted`` is
+the sum of ``pair_applied`` and ``pair_failed``. Messages that fail the pair
+checks of their port are not part of a pair and are counted only in
+``request`` and ``request_err``.
 
 Counters 17 to 21 are at offsets 0x244 to 0x254 for slice 0 and 0x2C4 to
 0x2D4 for slice 1. A recall sends one BI to each of its hosts that is not
@@ -1778,7 +2153,8 @@ cycle. A timeout sets its host's BI_UNRESP bit one cycle earlier.
    * - Update
      - Tied to
      - First read that sees it
-   * - ``hit``, ``miss``, ``writeback``, ``fold``, ``grant_refused``
+   * - ``hit``, ``miss``, ``writeback``, ``fold``, ``grant_refused``,
+       ``pair_applied``, ``pair_failed``, ``pair_retry``
      - The record counted (``TR_WRITEBACK`` for a fold-and-writeback slot)
      - Second cycle after the record
    * - FFLAGS s, flags of an eviction
@@ -1794,7 +2170,7 @@ cycle. A timeout sets its host's BI_UNRESP bit one cycle earlier.
        ``contained``
      - The B transfer (of the failed reissue for ``contained``)
      - Fourth cycle after the B transfer
-   * - ``request``
+   * - ``request``, ``pair_admitted``
      - Intake
      - Third cycle after intake
    * - ``decode_err``, ``access_err``, ``request_err``, classes 0 to 2
@@ -1861,7 +2237,9 @@ effect, in these steps:
 #. The arbiters stop granting requests whose address is in the extent. A
    FLUSH is held by its base address only, so one whose range merely covers
    the extent is not held. A held request holds the later requests of its
-   host to that slice.
+   host to that slice. A pair in the extent is held as a whole, and a pair
+   admitted before the update went pending has both halves granted, so both
+   are noted in the next step.
 #. Once no granted request of the extent waits to be taken in, each slice
    notes every request it has taken in, of any extent and any host, whose own
    trace record (``TR_OP``, or ``TR_FLUSH`` for a FLUSH half) has not yet
@@ -1906,13 +2284,24 @@ Commit trace
 
 Each slice emits one record per data-pipeline slot, at most one per cycle.
 
-.. list-table:: lam_trace_t (84 bits)
+.. list-table:: lam_trace_t (91 bits)
    :header-rows: 1
    :widths: 14 14 72
 
    * - Field
      - Bits
      - Meaning
+   * - ``pair``
+     - [90]
+     - The slot is a probe or final slot of a half of an admitted pair
+   * - ``pair_entry``
+     - [89:85]
+     - With ``pair`` set, the pair's entry (see Two-line operations). 0
+       otherwise
+   * - ``applied``
+     - [84]
+     - The response's ``applied`` bit in a ``TR_OP`` record. 0 in other
+       records
    * - ``kind``
      - [83:81]
      - ``lam_trace_kind_e``
@@ -1961,7 +2350,8 @@ Each slice emits one record per data-pipeline slot, at most one per cycle.
      - Emitted for
      - Fields
    * - ``TR_OP`` (0)
-     - Each accepted request except FLUSH, once, at its slot
+     - Each accepted request except FLUSH, once, at its slot (for a half of
+       a pair, its final slot)
      - All from the request and its response. For a WRITE miss the record
        appears when the data is sent to memory, and its status is the intake
        status (the response may still get ``ST_MEM_ERR``). An intake error
@@ -1985,6 +2375,13 @@ Each slice emits one record per data-pipeline slot, at most one per cycle.
      - The poison rewrite after a READ miss error
      - host, tag and line of the READ, miss 1, poison 1. op, etype, seq,
        status and flags are zero
+   * - ``TR_PROBE`` (5)
+     - A probe of a half of a pair that votes yes, and the fill of a WRITE
+       half that misses
+     - host, tag, op, etype, line, seq, pair and pair_entry of the half.
+       miss 1 if the probe is the line's fill, and status ``ST_MEM_ERR`` if
+       that fill was answered with an error, else ``ST_OK``. poison is the
+       line's after the probe. grant, flags and applied are zero
 
 A clean victim is dropped without a record. A request's ``TR_OP`` record
 appears on the trace port no later than the cycle in which its response is
@@ -2011,6 +2408,8 @@ of memory:
   data with poison 1, unless it fails too.
 - A line that is dirty in the model must have been written back before a
   record with miss 1 reads it again.
+- ``TR_PROBE`` changes no value. The two ``TR_OP`` records of a pair are
+  replayed as under Two-line operations.
 
 Build options
 -------------
@@ -2036,9 +2435,16 @@ Build options
        host must not present one. Every response and trace record has grant
        0. The BI registers, log classes and counters are left out (see
        Registers)
+   * - LAM_PAIR
+     - Every message with ``pair`` set gets ``ST_REQUEST_ERR`` on its own,
+       and its response echoes ``pair`` and ``half``. The second half of a
+       pair then waits for the first half's response like any request with an
+       outstanding tag. ``applied`` and the trace's pair fields are 0, no
+       ``TR_PROBE`` record is emitted, and the pair counters are left out
+       (see Registers)
 
 The default build has all options on and the minimal build all off.
-The tested builds also turn each option off alone (the build without LAM_BI
-is no_bi). All of them have 256 cache lines per slice and, with LAM_BI, 512
-filter sets per slice. The 64-line size, with 64 filter sets, is used only
-for the layout of one slice.
+The tested builds also turn each option off alone (the builds without LAM_BI
+and LAM_PAIR are no_bi and no_pair). All of them have 256 cache lines per
+slice and, with LAM_BI, 512 filter sets per slice. The 64-line size, with 64
+filter sets, is used only for the layout of one slice.
