@@ -247,3 +247,101 @@ first review, and each row is added here with the change that fixes it.
 The cases B1 to B7 of the back-invalidation protocol model, with the
 directed tests they call for, are in the note "Protocol model check",
 section "Back-invalidation model".
+
+Revisions after release 1.1
+---------------------------
+
+The cases below were found in the plan for two-line atomics before their
+RTL was written, and each row gives the fix that the design now has (see
+"Lamprey-AMO microarchitecture", section "Two-line atomics"). Case R21 was
+found while the specification of that design was written. Every case here is
+*open*: the RTL of two-line atomics is not yet built, so none of the tests or
+model runs named below has been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R16
+     - Blocks B1 to B16 share cache set S, and hot single requests keep S
+       locked in both slices. A host sends CAS pairs on all sixteen. The
+       line-0 halves of B1 to B8 and the line-1 halves of B9 to B16 were
+       cached, so they become owners, probe, park and pin their ways. Each
+       partner misses and waits for a way in the other slice's set S, which
+       only the parked halves hold. Both slices hang.
+     - High (hang)
+     - A half whose miss has waited 64 cycles for a cache way votes no for a
+       retry instead of raising a set hold. The pair fails with no change,
+       and its parked partner's final slot releases its lock and way.
+     - Tests ``pair_way_wait`` (the sixteen blocks) and
+       ``pair_way_wait_two_blocks`` (two blocks in a set with seven ways
+       locked); the pair model with a one-way set. *open*, not yet run
+   * - R17
+     - Pair P in extent E is admitted. P0 passes its check in slice 0, and
+       P1 sits behind a request stalled at intake in slice 1. An APB write
+       to E goes pending, P0 joins the drain set, the request ahead of P1 is
+       held for the update, and P1 behind it can never vote. The drain waits
+       for P0, and P0 for P1.
+     - High (hang)
+     - The pending-extent hold is applied in the arbiter before admission,
+       to the pair as a whole. A slice takes its drain snapshot once no
+       granted request of the extent waits to be taken in, so both halves
+       of an admitted pair are drained and intake holds no admitted half.
+     - Test ``pair_extent_update`` (extent writes racing pairs and single
+       requests to the extent); the pair model with an extent update.
+       *open*, not yet run
+   * - R18
+     - The first half of a FETCH_ADD pair has a misaligned element. Slice 0
+       finds the error at intake and gives it an error slot, which casts no
+       vote. Slice 1's half takes the lock, probes and parks for good, with
+       its line locked and the tag never freed.
+     - High (hang)
+     - The host port checks opcode, element type, alignment and poison on
+       both halves as it takes the pair and answers both messages with
+       ``ST_REQUEST_ERR`` on a failure. An intake-error slot of a half casts
+       a no vote with its status.
+     - Tests ``pair_request_errors`` (each request error on either half and
+       on both, and the decode and access errors of a pair) and
+       ``pair_port_checks``. *open*, not yet run
+   * - R19
+     - WRITE pair. L0 misses and is written to memory by a request write,
+       and L1 is cached and written at D7. L0's write response is SLVERR,
+       which for a request write is answered and not retried, so L1 is new,
+       L0 stale, and a later READ pair sees a torn block with no error.
+     - Medium
+     - WRITE halves allocate on a miss as atomics do, so a memory error
+       takes the writeback path (reissue with poison, reported by a FLUSH
+       that waits for it).
+     - Tests ``pair_write_slverr`` (this case) and ``pair_random_errors``
+       (random pairs with injected SLVERR and a READ pair checker of both
+       lines). *open*, not yet run
+   * - R20
+     - CAS pair. L0's probe corrects a single-bit ECC error but writes
+       nothing. While L0 waits parked for L1's fill, a second bit flips. The
+       final slot finds the word uncorrectable, poisons it and skips its
+       update, while slice 1 applies its half.
+     - Low
+     - The probe writes the corrected line back, and a final slot after an
+       applied decision always applies, keeping the line poisoned if it has
+       become so.
+     - Test ``pair_ecc_parked`` (ECC errors injected on a parked half,
+       under LAM_ECC). *open*, not yet run
+   * - R21
+     - Blocks B1 to B8 and C1 to C8 share cache set S. Single misses to
+       line 1 of each B and line 0 of each C are taken in, and then pairs on
+       all sixteen blocks. Line 0 of each B is cached in slice 0 and line 1
+       of each C in slice 1, so those halves probe, park and fill set S in
+       both slices. Each single waits for a way that only parked halves
+       hold, and each other half waits for its line's lock behind a single,
+       not for a way, so no way wait ends. Both slices hang.
+     - High (hang)
+     - While a set hold is raised, each parked half in that set whose pair
+       is undecided withdraws. Its pair fails with ``ST_RETRY``, and its
+       final slot unpins its way for the waiting miss.
+     - Test ``pair_set_hold_withdraw`` (this case); the pair model with
+       single misses in the shared set. *open*, not yet run
