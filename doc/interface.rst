@@ -11,7 +11,8 @@ Software sees an APB4 register block, and the testbench sees a commit trace of
 the data-pipeline slots of each slice. With LAM_BI, hosts may also keep
 read-only copies of lines. The engine records them in a snoop filter and
 invalidates them over a BI channel per host before a line changes (see
-Back-invalidation).
+Back-invalidation). With LAM_PAIR, a host can apply one operation to both
+lines of a 128-byte block at once (see Two-line operations).
 
 This note states what is visible at those ports, enough to build the
 testbench and the reference model without the RTL. Where two requests can
@@ -1632,12 +1633,15 @@ closes it. The port takes the two as a pair only if all of these hold:
 - Neither half has a request error of its own: a misaligned element, or
   poison set on a fetching operation.
 
-Otherwise both messages get ``ST_REQUEST_ERR``. So does a message with
-``pair`` set and PA[6] = 1 that does not close a pair. The message that
-closes a pair never opens another one, whatever its fields. The port decides
-as soon as the message after a first half is in its ingress register. Until
-then the first half waits at the head of its queue, so a host that sends a
-first half and nothing after it holds up only itself.
+If any of them fails, both messages get ``ST_REQUEST_ERR``. So does a
+message with ``pair`` set and PA[6] = 1 that does not close a pair. The
+message that closes a pair never opens another one, whatever its fields. No
+half has an element mask to check, because the operations with a two-line
+form ignore the mask or, for WRITE, take any mask.
+
+The port decides as soon as the message after a first half is in its
+ingress register. Until then the first half is not granted, so a host that
+sends a first half and nothing after it holds up only itself.
 
 A message that fails these checks is an intake error of the slice of its own
 PA[6], whatever its address, and it has no effect in either slice. It is
