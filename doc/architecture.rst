@@ -1471,8 +1471,9 @@ the second half accepted in cycle a:
      - a + 18, a + 19
      - a + 26, a + 27
 
-The specification's rules allow one cycle more than this budget for WRITE
-and fetching pairs, for the release queue, and none for READ pairs.
+The specification's rules allow one cycle more than this budget for a pair
+grant formed a cycle ahead (see Open points) and, for WRITE and fetching
+pairs, one more on the path of the vote and the decision.
 
 Verification
 ~~~~~~~~~~~~

@@ -1845,7 +1845,7 @@ Latency
 
 On an idle engine, with both lines cached, plain and without holders, a pair
 whose second half is accepted in cycle a has both responses valid by cycle
-a + 16 for READ, a + 20 for WRITE and a + 28 for the fetching operations and
+a + 17 for READ, a + 21 for WRITE and a + 29 for the fetching operations and
 CAS. These are rules for the RTL, not measured figures. A WRITE or fetching
 half that votes yes holds its line until its final slot, so the next request
 to that line waits at least until the pair is decided.
