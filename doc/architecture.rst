@@ -1198,7 +1198,7 @@ aligned 128-byte block. The slice bit is PA[6], so the two lines always sit
 in different slices, and they share PA[40:7], so they have the same lock
 rows, cache set and filter set in both slices. Each half is a request of its
 own slice with its own request-buffer entry, lock entry and response. A new
-top-level unit, lam_pair, joins the two halves: each slice sends it each
+top-level unit, lam_pair, joins the two halves. Each slice sends it each
 half's vote, and it returns the decision. The build option is LAM_PAIR.
 
 .. code-block:: text
@@ -1326,8 +1326,9 @@ way, which the way wait and the withdrawal below release.
 Votes and the decision
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each half votes once. A vote is yes, or no with a reason class: retry,
-compare, or other (poison, fill error, intake error). The slice merges its
+Each half votes once. A vote is yes, or no with one of three reason
+classes (retry, compare, and other for poison, a fill error or an intake
+error). The slice merges its
 vote sources into one registered port to lam_pair, with the D7 stage first,
 then lam_lock, then the miss queue. The latter two hold their vote in flops
 and try again in the next cycle when they lose.

@@ -255,8 +255,8 @@ The cases below were found in the plan for two-line atomics before their
 RTL was written, and each row gives the fix that the design now has (see
 "Lamprey-AMO microarchitecture", section "Two-line atomics"). Case R21 was
 found while the specification of that design was written. Every case here is
-*open*: the RTL of two-line atomics is not yet built, so none of the tests or
-model runs named below has been run.
+*open*, because the RTL of two-line atomics is not yet built and none of the
+tests or model runs named below has been run.
 
 .. list-table::
    :header-rows: 1

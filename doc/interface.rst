@@ -1630,8 +1630,8 @@ closes it. The port takes the two as a pair only if all of these hold:
 - The second message has ``pair`` set, PA[6] = 1, and the tag, opcode,
   element type and PA[51:7] of the first.
 - The opcode and element type have a two-line form in this build.
-- Neither half has a request error of its own: a misaligned element, or
-  poison set on a fetching operation.
+- Neither half has a request error of its own, that is a misaligned
+  element or poison set on a fetching operation.
 
 If any of them fails, both messages get ``ST_REQUEST_ERR``. So does a
 message with ``pair`` set and PA[6] = 1 that does not close a pair. The
