@@ -846,7 +846,7 @@ Ordering
    * - A pair, and any request or pair to either of its lines
      - Take effect in the order in which the arbiters granted them, and the
        two halves of a pair are granted in one cycle. Two pairs on one block
-       are in the same order in both slices (see Ordering under Two-line
+       are in the same order in both slices (see Pair order under Two-line
        operations)
    * - The two responses of a pair
      - Come in either order, and other responses of the host may come
@@ -1576,8 +1576,8 @@ apply (see Build options).
 This section is specified ahead of its RTL. Release 1.1 does not contain
 two-line operations, and none of their tests has run.
 
-Messages
-~~~~~~~~
+Pair messages
+~~~~~~~~~~~~~
 
 A pair is two request messages with the ``pair`` bit set that the host sends
 one after the other, with no other message between them. The first half is
@@ -1794,8 +1794,8 @@ No error class is added. Messages that fail the port's checks are logged as
 counted as those of single requests. BUILD shows the option, and four
 counters of each slice count pairs (see Registers).
 
-Ordering
-~~~~~~~~
+Pair order
+~~~~~~~~~~
 
 Each slice takes in requests in grant order, and the two halves of a pair are
 granted in one cycle, so a pair takes its place in the lock orders of both
