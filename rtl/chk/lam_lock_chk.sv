@@ -492,9 +492,15 @@ module lam_lock_chk
   assert property (issue_lock_holder_valid && issue_lock_holder_add |->
       hit_q[issue_lock_holder_lock] && !csr_lock_unresp[issue_lock_holder_host]);
 
+  // The mask before the EVICT is sampled through a plain signal, because
+  // the coverage simulator rejects a variable select inside $past.
+  logic [NUM_HOSTS-1:0] holder_lock_mask;
+
+  assign holder_lock_mask = holders_q[issue_lock_holder_lock];
+
   evict_removes_host_a :
   assert property (issue_lock_holder_valid && !issue_lock_holder_add |=>
-      holders_q[$past(issue_lock_holder_lock)] == ($past(holders_q[issue_lock_holder_lock])
+      holders_q[$past(issue_lock_holder_lock)] == ($past(holder_lock_mask)
           & ~$past(csr_lock_unresp) & ~(NUM_HOSTS'(1) << $past(issue_lock_holder_host))));
 
   bi_done_clears_mask_a :
