@@ -4,7 +4,7 @@ CC ?= cc
 THREADS ?= 2
 TIMEOUT ?= 300
 
-MODELS := lam_message lam_pipeline lam_bi lam_bi-2x2
+MODELS := lam_message lam_pipeline lam_bi lam_bi-2x2 lam_pair lam_pair-3 lam_pair-4
 MESSAGE_VARIANTS := 1 2 3 4 5 6 7 8 9 10 11
 PIPELINE_VARIANTS := 1 2 3 4 5
 BI_VARIANTS := 1 2 3 4 5 6
@@ -63,6 +63,18 @@ $(BUILD_DIR)/lam_bi-v%.m: lam_bi.m | $(BUILD_DIR)
 # Second size of the back-invalidation model: two requests from each host
 $(BUILD_DIR)/lam_bi-2x2.m: lam_bi.m | $(BUILD_DIR)
 	sed -e 's/^  REQS: 3;/  REQS: 2;/' -e 's/^  REQS1: 1;/  REQS1: 2;/' $< > $@
+
+# Larger sizes of the pair model, without injected errors or an extent update.
+# The four-request run has only single ATOMICs and CAS pairs that match.
+PAIR_QUIET := -e 's/^  ECCS: 1;/  ECCS: 0;/' -e 's/^  HALFERRS: 1;/  HALFERRS: 0;/' \
+              -e 's/^  UPDATES: 1;/  UPDATES: 0;/'
+
+$(BUILD_DIR)/lam_pair-3.m: lam_pair.m | $(BUILD_DIR)
+	sed $(PAIR_QUIET) -e 's/^  REQS: 1;/  REQS: 2;/' $< > $@
+
+$(BUILD_DIR)/lam_pair-4.m: lam_pair.m | $(BUILD_DIR)
+	sed $(PAIR_QUIET) -e 's/^  REQS: 1;/  REQS: 2;/' -e 's/^  REQS1: 1;/  REQS1: 2;/' \
+	    -e 's/^  MIX: true;/  MIX: false;/' $< > $@
 
 $(BUILD_DIR)/%.c: $(BUILD_DIR)/%.m
 	$(RUMUR) --quiet --threads $(THREADS) --deadlock-detection $(call deadlock,$*) $< -o $@
