@@ -2,12 +2,12 @@ Protocol model check
 ====================
 
 We model-check the slice protocol in Murphi before the lock table and atomic
-cache RTL is written. There are three models in ``model/``. The message model covers
+cache RTL is written. There are four models in ``model/``. The message model covers
 the lock table, line states, eviction, write slots, FLUSH and poison as atomic
 events. The pipeline model runs one slice cycle by cycle, from intake to D8, with
 the bypasses and the spacing rule the architecture states. The back-invalidation
-model covers host copies, the snoop filter and BIs, and has its own section
-below. The first two models check these properties:
+model covers host copies, the snoop filter and BIs, and the pair model covers
+two-line atomics across both slices. Each has its own section below. The first two models check these properties:
 
 * Ownership. At most one request owns a line, and at most one lock entry holds it.
 * Data. Every value read at D7, returned by memory or written back equals the
@@ -27,7 +27,8 @@ issue whose lock-entry copy of the line state has gone stale.
 Running
 -------
 
-``make model`` runs the three models, the back-invalidation model at two sizes.
+``make model`` runs the four models, the back-invalidation model at two sizes
+and the pair model at three.
 ``make -C model variants`` runs each deliberate
 variant listed below and passes only if every one of them produces its
 expected counterexample. Build products go to ``BUILD_DIR`` (``/tmp/lam_model``
@@ -675,3 +676,257 @@ the copy listed nowhere, and the makefile accepts both.
      - bi 6
      - no grant without a filter way
      - copy listed nowhere
+
+Pair model
+----------
+
+The pair model (``model/lam_pair.m``) is written ahead of the RTL of two-line
+atomics. It works at message level across both slices. Two hosts send single
+requests and pairs to two blocks, and all four lines map to one cache set of one
+way in each slice. Blocks and slices are scalarsets.
+
+The model contains these parts:
+
+* Each host's queue for each slice, in the host's order. A single is admitted
+  from the head of its queue. A pair is admitted only when both halves are at
+  the heads of their queues, and both enter the two intake queues in one event.
+* Intake in admission order in each slice, with the lock taken or the waiter
+  appended at intake. Lock entries have FIFO waiters and exist while the line
+  has an owner or a waiter.
+* The cache way of each slice, pinned while its line is locked. A miss takes
+  the way when it is not pinned, and the writeback and fill are one event.
+* Single READ and ATOMIC (which stands for every operation that changes one
+  line), and READ, WRITE and CAS pairs. A READ miss reads memory and takes no
+  way.
+* The probe slot of a CAS half, which votes no on poison or a failed compare,
+  the READ half whose read is its final slot and which then stays parked, and
+  the WRITE half, which votes yes once it holds its way. Parked halves keep
+  their locks and ways.
+* lam_pair's vote table and its decision, which reaches both halves, and the
+  final slots, which apply only after a yes.
+* The way wait of a pair half. Its 64 cycles are an event that may fire while
+  the way is pinned by a parked half with no decision. The half then votes no.
+* The set hold of a single miss that waits for a pinned way, which stops
+  admission to the set, and lam_pair's failing of every undecided pair on a
+  held set (see Findings).
+* One extent update, held before admission. It takes effect once no admitted
+  request of the extent lacks its final slot, and then disables atomics, so
+  later ATOMICs and CAS halves get an access error at intake.
+* One intake error on either half of a pair, which casts a no vote at once.
+* One double-bit ECC error on a line locked by a pair half, before or after its
+  probe.
+
+Line values are version numbers. Every change takes the next number, and a pair
+writes one number into both lines. A sequential model applies a single at its
+slot and a pair at its decision.
+
+The model checks these properties:
+
+* Ownership. At most one owner per line, and the owner holds the lock.
+* Data. Every slot, probe and read sees the sequential model's value and
+  poison. Every line holds that value, except while a pair decided yes has not
+  yet issued its final slot on the line.
+* Both lines or neither. A finished pair has applied both halves after a yes
+  and neither otherwise. A pair applied on one line only is still locked on the
+  other by its own half.
+* No torn read. A READ pair never sees one line of a pair changed and the other
+  not. Singles read through the sequential model, in which a pair is one step.
+* Order. Requests of one host are served in order on a line, and two pairs on
+  one block stand in the same order in both slices (lock queue, then intake).
+  Both halves of a pair are checked against the same extent value.
+* Deadlock. A state without an enabled rule fails, except the finished run.
+
+A decision for a half in a state that cannot take it and a release by a
+request that is not owner are assertions.
+
+Size and results
+~~~~~~~~~~~~~~~~
+
+.. list-table:: Results of ``make -C model lam_pair lam_pair-3 lam_pair-4`` (two threads)
+   :header-rows: 1
+
+   * - Run
+     - Requests
+     - Contents
+     - States
+     - Rules fired
+     - Time
+   * - ``lam_pair``
+     - one from each host
+     - every operation, ECC error, intake error, extent update
+     - 48,385
+     - 153,321
+     - 2 s
+   * - ``lam_pair-3``
+     - two from host 0, one from host 1
+     - every operation, no injected error, no update
+     - 450,380
+     - 1,280,317
+     - 27 s
+   * - ``lam_pair-4``
+     - two from each host
+     - single ATOMICs and CAS pairs that match, nothing injected
+     - 1,618,220
+     - 4,568,749
+     - 122 s
+
+The three runs took 3 min 3 s with rumur and the compiler, on a machine with a
+load average near 8. All three find no error. Three requests with the
+injected errors and the update ran past five minutes with more than 4 million
+states, and so did four requests with every operation. We therefore run the
+three sizes above.
+
+What it leaves out
+~~~~~~~~~~~~~~~~~~
+
+* Lock table capacity, credits, tags, lam_pair's table size and the host port's
+  checks of a pair. Intake never waits for a lock entry. A wait for a lock
+  entry cannot close a cycle either, because the parked halves that hold
+  entries were taken in, and so admitted, before the stalled request, and
+  their partners are ahead of it in the other slice. We found this by
+  reasoning.
+* The ready FIFO and the data pipeline. A ready owner may issue at any time, and
+  a slot takes effect at issue.
+* Victim choice among several ways and sets, Evicting and Filling states, write
+  slots and memory errors. The message model covers them.
+* Starvation and livelock. A failed pair is not sent again, and the run is
+  bounded.
+* Singles at three requests with injected errors and the update, and READ and
+  WRITE pairs at four requests.
+* Single-bit ECC errors and their corrected writeback (architecture review
+  R20). Only the double-bit case is modelled.
+* The response fields. A pair's status is not recorded.
+
+Decisions
+~~~~~~~~~
+
+The architecture does not state these points. We had to decide them to write
+the model, and the specification must state them:
+
+* A WRITE half votes yes when it owns its line and holds its way, after its
+  fill on a miss. Until then its way wait can still end in a retry vote.
+* A READ half's read issues at its turn, before the decision. It votes yes at
+  its read and keeps its lock until the decision, which frees the lock without
+  a further slot.
+* The decision reaches both slices in the same cycle. lam_pair drops a vote
+  for a pair that it has already decided.
+* A half that gets a no decision before it has voted does not probe. It takes
+  its lock in turn as usual, and when it becomes owner it issues a final slot
+  that writes nothing and needs no way. A half that waits for a way when the
+  decision arrives gives up the wait.
+* An intake error slot of a half answers that half and casts its no vote at
+  once, without taking a lock.
+* A double-bit ECC error on a line between the decision and a WRITE half's
+  final slot is overwritten by the full-mask write. For a CAS half the line
+  stays poisoned.
+* The extent update's drain set ends for a half at its final slot. A parked
+  READ half has issued its final slot, so the update does not wait for its
+  decision.
+
+Findings
+~~~~~~~~
+
+* With the rules of the architecture alone, two singles and two pairs hang
+  (``lam_pair-4`` without the rule below). A single ATOMIC on (slice 0, block
+  1) and a single ATOMIC on (slice 1, block 0) are granted first and miss. A
+  CAS pair on block 0 and a CAS pair on block 1 follow. Block 0's half takes
+  the way in slice 0, block 1's half takes it in slice 1, and both probe and
+  park. Each single waits for a way that a parked half pins, and raises its set
+  hold. Each parked half waits for its partner, which waits for its lock behind
+  the other single. No pair half waits for a way, so the way wait's bound never
+  fires. The architecture's claim that the way wait breaks every cycle through
+  ways holds only for waits by pair halves.
+* We added this rule, and the model holds with it. While a slice holds a cache
+  set because a miss has waited 64 cycles for a way, lam_pair decides no, with
+  the retry status, every pair in its table on that set that has no decision
+  yet. Both halves of a pair share the cache set index, so lam_pair can compare
+  it with the held set in its own table. No pair is admitted to a held set.
+* The counterexamples of the architecture review were found again. Each was
+  run once by hand, at the size given, in a scratch copy of the model with one
+  rule changed. The copies are not part of the repository, and ``make`` does
+  not run them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Copy and run
+     - Rule removed
+     - Counterexample
+   * - Q1
+     - ``lam_pair``
+     - a pair half's way wait ends in a retry vote (review R16)
+     - deadlock after 18,723 states. Two WRITE pairs on blocks 0 and 1 are
+       admitted. Each takes the way in one slice and parks. Each partner waits
+       for the way the other pins
+   * - Q2
+     - ``lam_pair``
+     - extent hold before admission, drain of every admitted entry (R17). The
+       copy holds the intake head while the update is pending and drains only
+       taken-in entries
+     - deadlock after 2,206 states. Two CAS pairs are admitted. Slice 1 takes
+       in the block 1 half, which probes and parks. The update goes pending,
+       and its partner is held at intake in slice 0 while the update waits for
+       the parked half
+   * - Q3
+     - ``lam_pair``
+     - an intake error slot casts a no vote (R18)
+     - after 618 states a CAS pair finishes without a decision. The update has
+       disabled atomics, so both halves end at intake with access errors. With
+       one half in error, its partner parks for good
+   * - Q4
+     - ``lam_pair-4``
+     - lam_pair fails undecided pairs on a held set
+     - deadlock after 556,798 states, as described above
+
+Cases for the directed tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A and B are two blocks whose lines share one cache set in both slices. Each test
+runs at the reduced cache size with the other ways of the set pinned by held
+locks, or with a one-way set where the build allows it. Line A0 is block A's
+line in slice 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 50 44
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - Q1
+     - Host 0 sends a WRITE pair to A and host 1 a WRITE pair to B, with A0 and
+       B1 cached and the other lines not. Repeat with CAS pairs, and at full
+       size with sixteen blocks.
+     - Within 64 cycles of the way wait one or both pairs fail with the retry
+       status and change nothing. No hang. A pair sent again succeeds.
+   * - Q2
+     - Two CAS pairs on A and B. Slice 0's intake is slowed so that one half
+       lags. An APB write to the extent is issued after admission. Sweep the
+       write over the admission window.
+     - The APB write completes after both pairs' final slots. Pairs sent after
+       it get the access error on both halves. No hang.
+   * - Q3
+     - A CAS pair whose one half ends at intake with an error, on either half.
+       Repeat with both halves in error.
+     - Both messages are answered, the one in error with its status and the
+       other with the pair's outcome. Neither line changes, and the tag is
+       freed.
+   * - Q4
+     - Host 2 keeps A0 and B1 cached and locked with a stream of ATOMICs.
+       Meanwhile host 0 sends an ATOMIC to B0, then a CAS pair to B, and host
+       1 an ATOMIC to A1, then a CAS pair to A, so that both singles are
+       granted before the pairs. Host 2 then stops.
+     - Both singles raise their set holds after 64 cycles. Both pairs fail
+       with the retry status and change nothing. Both singles complete. No
+       hang.
+   * - Q5
+     - A CAS pair whose probe in one slice passes and whose line there then
+       gets a double-bit ECC error while it is parked.
+     - The pair is applied in both slices. The poisoned line stays poisoned
+       and its response says so.
+   * - Q6
+     - A READ pair to A racing WRITE and CAS pairs to A and singles to A0 and
+       A1 from other hosts.
+     - The READ pair returns both lines from before or both from after each
+       pair, and the sequential model of the testbench matches.
