@@ -1409,8 +1409,9 @@ as for the BI wait. Its cache way stays pinned because the line stays
 locked. Each slice keeps a 32-entry map from pair entry to lock entry,
 written when a half parks. A decision looks up the lock entry and ends the
 pair wait, and the entry goes back through the release queue to the ready
-FIFO for the final slot. A READ half does not park. It is a READ in the lock
-table and hands its lock over at its slot.
+FIFO for the final slot. A READ half issues its READ slot as its final slot
+and then parks in the same way, and its decision frees the lock without
+another slot.
 
 While lam_lcache holds a cache set (a single miss has waited 64 cycles for a
 way), lam_lock compares the cache set that the pair map keeps for each

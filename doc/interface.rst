@@ -1711,8 +1711,9 @@ its turn in the lock order a changing half sends its BIs and waits for them
 as a single changing operation does (see Back-invalidation), whatever the
 pair's outcome. Then each half votes:
 
-- A READ half votes yes and is served by its READ slot. It hands its lock
-  over at that slot, as a READ does.
+- A READ half votes yes at its READ slot, which is its final slot and
+  answers it. It keeps its line locked until its pair is decided, and the
+  decision then hands the lock over without another slot.
 - A WRITE half whose line is cached votes yes at once. A WRITE half that
   misses allocates a way as an atomic does and fills its line in a probe slot,
   whatever its mask, and votes yes.
@@ -1735,6 +1736,10 @@ final slot applies the operation if the pair is applied and otherwise writes
 nothing, and it answers the host. A final slot after an applied decision
 always applies. If its line has become poisoned since the probe (by a
 double-bit ECC error), the line stays poisoned and the response has poison 1.
+
+A half whose pair is decided not applied before it votes is not probed and
+waits for no cache way. At its turn in the lock order it issues a slot that
+writes nothing and answers it.
 
 A half that has voted yes and waits for its decision withdraws while its
 slice holds its cache set (see Cache replacement), unless its pair has been
