@@ -321,3 +321,120 @@ tools reported.
      - ``lam_intake.ys``
      - 25 s
      - 9 s
+
+Planted faults against the back-invalidation checks
+---------------------------------------------------
+
+The back-invalidation checks of the scoreboard, the copies checker and the
+BI tests were made as strict as their rules. To see each stricter check fire,
+we planted one engine fault per check in a scratch copy of the tree and ran
+one test on it with seed 11. These are deliberate test bugs, applied to
+copies only. They are not rows of the mutant table, nothing of them is in
+the RTL, and ``make mutants`` does not run them.
+
+Every copy also had the six ``env.copies.mark(...)`` calls of the BI rule,
+lock and mark tests removed, because the copies checker no longer has that
+function and the test package does not build with them. Where a rule asks
+for a condition that no line gives (a long wait, an old timeout), the plant
+is the closest one- or two-line change, and the table says what was
+planted. The old testbench is the scoreboard, copies checker, BI coverage and
+BI tests of the commit before the stricter checks, run on the same copy
+with the current host agent, whose reset of a host calls the old checker's
+``unmark`` in place of ``forget``.
+
+.. list-table:: Planted faults against the back-invalidation checks
+   :header-rows: 1
+   :widths: 16 30 12 26 16
+
+   * - Rule
+     - Planted change
+     - Test
+     - What fired first in the testbench
+     - Old testbench
+   * - Copies at an extent write
+     - ``lam_bi_trk``: a recall's hosts leave out every host with a BI of
+       any source pending (``request_hosts = sfilt_bi_recall_hosts &
+       ~lock_pending``, with ``lock_pending`` the OR of ``pend_q``). No
+       age of T − 64 is planted.
+     - ``bi_extent_recall``
+     - copies checker, cycle 3127: host 1 still holds line 0x400cb0 when
+       the write removing it from extent 1 completes. The test then fails
+       on host 1 getting no BI. ``masks_are_open_pairs_a`` fired before.
+     - fires the same, since the plant also drops BIs pending less than
+       T − 64 cycles
+   * - A possible mark after a late answer
+     - ``lam_bi_trk``: a host whose BI_ACK came within 16 cycles of its
+       deadline is left out of every later lock BI (sticky ``late_q``)
+     - ``bi_timeout_cycles``
+     - scoreboard, cycle 6325: the WRITE of line 0x6866 recorded while
+       host 1, a holder, had no BI. The copies checker fired in the same
+       cycle. ``masks_are_open_pairs_a`` fired before.
+     - scoreboard silent on that WRITE, copies checker first at 6486
+   * - A holder with no BI
+     - ``lam_lock``: ``next_wait`` without its holder term, so a change
+       handed to a waiter goes ahead without BIs. The plant has no wait
+       of more than T.
+     - ``bi_random``
+     - scoreboard, cycle 3112: FETCH_ADD of line 0x4013d6 recorded while
+       host 4, a holder, had no BI. ``change_without_holders_a`` fired
+       before.
+     - fires too (cycle 2306), since the plant also acts on short waits
+   * - Must-grant
+     - ``lam_lcache_issue``: a READ_S at the head is refused when its
+       cache line holds poison (``head_granted`` and
+       ``!tag_issue_info.poison``)
+     - ``bi_random_errors``
+     - scoreboard, cycle 3537: grant 0 for a READ_S of line 0x1e593 with
+       no condition that allows it. No RTL assertion.
+     - fires the same, since the plant does not wait for a pending
+       rewrite
+   * - Grant 0 after a lowered timeout
+     - ``lam_csr``: a BI_TIMEOUT write that lowers the value is dropped
+     - ``bi_timeout_cycles``
+     - the test: T 0 has its interrupt at timeout + 1027 and BI_UNRESP
+       shows no timeout. The scoreboard stayed silent.
+     - the same test checks fire, scoreboard silent
+   * - One count per mark
+     - ``lam_bi_trk``: a slice also counts a timeout for each host whose
+       open pairs another slice's mark ends
+     - ``bi_host_late_never``
+     - the test: phase 0 counts 2 new timeouts, 1 expected.
+       ``timeout_counted_a`` fired before.
+     - passes
+   * - Generation after a timeout
+     - ``lam_bi_trk``: a recall slot whose last use timed out keeps its
+       generation on reuse (sticky ``timed_q``)
+     - ``bi_late_ack``
+     - the test: both uses of recall slot 0 have generation 1.
+       ``unit_gen_a`` fired before.
+     - the test fails on its late BI_ACK check only
+
+Three plants were not caught by the tests run on them, and these are open:
+
+* Grant 0 one cycle late (``lam_lock`` reads BI_UNRESP through a register
+  for the grant, so grant 0 starts 10 cycles after the mark, not 9).
+  ``bi_marked_latency`` and ``bi_mark_rules`` passed on it.
+  ``bi_unresponsive_host`` failed only with the errors it also gives
+  without a plant. We did not look for a READ_S of the marked host
+  recorded exactly nine cycles after the mark in these runs.
+* A READ_S answered with an error refused (``ret_granted`` and
+  ``!ret.err``). Its response carries an error status, which excuses grant
+  0, so ``bi_random_errors`` passed. A READ_S refused while the poison
+  rewrite of its own line is pending, with the rewrite as its only reason,
+  was not planted.
+* Every extent write refusing READ_S reservations from its snapshot to its
+  write (``lam_slice``, intake's BI_UNRESP input ORed with the update).
+  ``bi_corner_cases`` and ``bi_extent_revoke`` passed with no READ_S
+  refused, and ``progress_storm`` sends no READ_S. Why no READ_S met the
+  plant in the first two was not looked into.
+
+On the tree without a plant, with only the ``mark`` calls removed,
+``bi_extent_recall``, ``bi_random``, ``bi_random_errors`` and
+``bi_late_ack`` pass at seed 11, and ``bi_host_late_never``, ``bi_unresponsive_host`` and ``bi_timeout_cycles``
+fail. The first two fail at the scoreboard's check of a holder with no BI,
+for host 0 in both (in ``bi_host_late_never`` in the phase where it takes no
+BIs).
+``bi_timeout_cycles`` fails in the rounds that answer late, where the record
+follows the BI_ACK by 15 cycles and no BI_UNRESP read places host 1's mark.
+The messages in the table are ones that the tree without a plant does not
+give.
