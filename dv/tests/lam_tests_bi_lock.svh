@@ -202,7 +202,6 @@ class bi_lock_unpin_backlog_test extends lam_bi_test;
       share_all(0, changed);
 
       env.hosts[0].ack_never = 1'b1;
-      env.copies.mark(0, "answers no BI on purpose");
       foreach (changed[i]) writes.push_back(issue(1 + i % 5, write_req(changed[i], random_data())));
       while (!writes[0].accepted) step();
       first = writes[0].accept_cycle;
@@ -255,7 +254,6 @@ class bi_lock_mark_cleared_test extends lam_bi_test;
       env.mem.read_latency_lines[line] = Hold;
 
       env.hosts[0].ack_never = 1'b1;
-      env.copies.mark(0, "answers no BI on purpose");
       write = issue(2, write_req(other, random_data()));
       while (!write.accepted) step();
       change = issue_at(1, fetch_add_req(line, 0, 1), write.accept_cycle + Lead + offset);

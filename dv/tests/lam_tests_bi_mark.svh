@@ -110,7 +110,6 @@ class bi_mark_presented_test extends lam_bi_mark_test;
 
       // first use: host 0 takes no BI and is marked
       env.hosts[0].bi_stopped = 1'b1;
-      env.copies.mark(0, "takes no BI on purpose");
       first = issue(2, write_req(line, random_data()));
       while (!(env.hosts[0].vif.bi_valid && env.hosts[0].vif.bi.line == line)) step();
       presented = env.hosts[0].vif.bi;
@@ -217,7 +216,6 @@ class bi_mark_other_slice_test extends lam_bi_mark_test;
       // Both BIs are answered only when retimed, and the first never.
       env.hosts[0].late_acks = 2;
       env.hosts[0].late_delay = 20 * Timeout;
-      env.copies.mark(0, "answers around its mark on purpose");
       first = issue(2, write_req(timed, random_data()));
       second = issue(3, write_req(answered_line, random_data()), SecondDelay);
       wait_bi(0, timed);

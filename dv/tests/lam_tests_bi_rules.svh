@@ -144,7 +144,6 @@ class lam_bi_rules_test extends lam_bi_test;
     foreach (hosts[h]) begin
       if (!hosts[h]) continue;
       env.hosts[h].ack_never = 1'b1;
-      env.copies.mark(h, "never answers on purpose");
     end
   endtask
 
@@ -661,7 +660,6 @@ class bi_timeout_cycles_test extends lam_bi_rules_test;
     if (set_timeout) set_bi_timeout(timeout);
     counter_of(slice, CounterBiStray, strays);
     answer_after(1, answer - BiValidDelay - 1, answer - BiValidDelay - 1);
-    if (!in_time) env.copies.mark(1, "answers late on purpose");
     issue_now(0, write_req(line, random_data()), write);
     wait_done(write);
     wait_quiet();
