@@ -240,8 +240,9 @@ class lam_host_agent;
       end
       if (answer.due != '1) add_answer(answer);
     end
-    if (bi_was_waiting && !(vif.bi_valid && vif.bi == bi_waiting) && !(!vif.bi_valid && marked_now()))
-      copies.fail_host(host, $sformatf("BI of line 0x%0h withdrawn or changed before it was taken", bi_waiting.line));
+    if (bi_was_waiting && !vif.bi_valid) sb.bi_withdrawn_at(host, bi_waiting.line, cycle);
+    else if (bi_was_waiting && vif.bi != bi_waiting)
+      copies.fail_host(host, $sformatf("BI of line 0x%0h changed before it was taken", bi_waiting.line));
     bi_was_waiting = vif.bi_valid && !vif.bi_ready;
     bi_waiting = vif.bi;
 
@@ -256,17 +257,6 @@ class lam_host_agent;
       copies.ack_sent(host, answer_now.id, answer_now.line, answer_now.stray, cycle);
       answering = 1'b0;
     end
-  endfunction
-
-  // The host's BI_UNRESP bit in the cycle that ends at this edge. The mark
-  // acts on the BI output like a reset, so a BI may be withdrawn then. The
-  // gate-level netlist keeps no such name, so there every withdrawal fails.
-  function bit marked_now();
-`ifdef LAM_GATE_LEVEL
-    return 1'b0;
-`else
-    return $root.tb.dut.csr_slice_unresp[host];
-`endif
   endfunction
 
   function lam_txn find_txn(logic [TAG_W-1:0] tag);

@@ -123,6 +123,7 @@ typedef struct {
   int unsigned host;
   longint unsigned at;
   string message;
+  bit possible;  // met by a mark that may come by its cycle
 } lam_mark_check_t;
 
 class lam_scoreboard;
@@ -806,6 +807,7 @@ class lam_scoreboard;
   } lam_mark_event_t;
 
   lam_bi_seen bi_presented[NUM_HOSTS];
+  lam_bi_seen bi_withdrawn[NUM_HOSTS][$];  // presented and withdrawn, until the host is marked
   lam_bi_seen bi_pending[NUM_HOSTS][$];  // taken, not ended
   lam_bi_seen bi_unchecked[$];
   lam_bi_seen bi_latest[logic [HOST_W+LINE_ADDR_W-1:0]];
@@ -848,6 +850,7 @@ class lam_scoreboard;
   longint unsigned mark_checks_failed;
   longint unsigned mark_checks_excused;
   longint unsigned mark_checks_undecided;
+  longint unsigned withdrawals;
   // BI_TIMEOUT as written, each value from the cycle after its write's setup
   longint unsigned timeout_cycles[$];
   int unsigned timeout_values[$];
@@ -1157,6 +1160,7 @@ class lam_scoreboard;
       bi_end(bi_pending[host][i]);
     end
     bi_pending[host].delete();
+    bi_withdrawn[host].delete();
     if (bi_presented[host] != null) bi_presented[host].timed_out = 1'b1;
     drop_holdings(host);
   endfunction
@@ -1195,7 +1199,8 @@ class lam_scoreboard;
     for (int i = 0; i < mark_checks.size(); i++) begin
       int state;
       if (mark_checks[i].host != host) continue;
-      state = mark_state(host, mark_checks[i].at);
+      if (mark_checks[i].possible) state = mark_checks[i].at <= unmarked_to[host] ? 0 : marked[host] ? 1 : 2;
+      else state = mark_state(host, mark_checks[i].at);
       if (state == 2) continue;
       if (state == 1) mark_checks_excused++;
       else begin
@@ -1256,6 +1261,7 @@ class lam_scoreboard;
       if (maybe_marked[h] && !marked[h]) take_mark(h);
       marked[h] = 1'b0;
       maybe_marked[h] = 1'b0;
+      bi_withdrawn[h].delete();
       unmarked_to[h] = cycle;
       for (int i = 0; i < late_answers[h].size(); i++) begin
         if (late_answer_cycles[h][i] + TimeoutToMark > cycle) continue;
@@ -1346,7 +1352,7 @@ class lam_scoreboard;
         if (!seen.timed_out) bi_pending[h].push_back(seen);
         bi_presented[h] = null;
       end
-      if (!port.valid[h]) bi_presented[h] = null;
+      if (!port.valid[h] && bi_presented[h] != null) bi_withdraw(h);
       if (port.ack_valid[h] && port.ack_ready[h]) bi_ack(h, port.acks[h].id);
     end
   endfunction
@@ -1366,19 +1372,7 @@ class lam_scoreboard;
     end
 
     foreach (bi_pending[h]) begin
-      lam_bi_seen oldest[$] = bi_pending[h];
-      bit maybe = 1'b0;
-      if (bi_presented[h] != null && !bi_presented[h].timed_out) oldest.push_back(bi_presented[h]);
-      foreach (oldest[i]) begin
-        if (cycle >= oldest[i].first_timeout + TimeoutToMark) maybe = 1'b1;
-        if (cycle >= oldest[i].latest_mark + TimeoutQueue) begin
-          infer_mark(h, cycle);
-          break;
-        end
-      end
-      foreach (late_answers[h][i]) if (cycle >= late_answers[h][i]) maybe = 1'b1;
-      if (cycle <= unmarked_to[h]) maybe = 1'b0;
-      if (marked[h]) maybe = 1'b1;
+      bit maybe = may_be_marked(h, cycle);
       if (maybe && !maybe_marked[h]) begin
         maybe_since[h] = cycle;
         maybe_rises++;
@@ -1402,6 +1396,63 @@ class lam_scoreboard;
     end
   endfunction
 
+  // Unanswered BIs, those withdrawn included, bound the host's mark.
+  function bit may_be_marked(int unsigned host, longint unsigned at);
+    lam_bi_seen oldest[$] = bi_pending[host];
+    bit maybe = 1'b0;
+    if (bi_presented[host] != null && !bi_presented[host].timed_out) oldest.push_back(bi_presented[host]);
+    foreach (bi_withdrawn[host][i]) oldest.push_back(bi_withdrawn[host][i]);
+    foreach (oldest[i]) begin
+      if (at >= oldest[i].first_timeout + TimeoutToMark) maybe = 1'b1;
+      if (at >= oldest[i].latest_mark + TimeoutQueue) begin
+        infer_mark(host, at);
+        break;
+      end
+    end
+    foreach (late_answers[host][i]) if (at >= late_answers[host][i]) maybe = 1'b1;
+    if (at <= unmarked_to[host]) maybe = 1'b0;
+    if (marked[host]) maybe = 1'b1;
+    return maybe;
+  endfunction
+
+  // WITHDRAWN BIS
+  // The mark acts on the port's BI output like a reset, so a BI presented
+  // and not taken by m - 1 is withdrawn in cycle m and ends there, as if
+  // timed out. It stays among the host's unanswered BIs until the mark is
+  // known, so that its latest mark can prove it.
+  function void bi_withdraw(int unsigned host);
+    lam_bi_seen seen = bi_presented[host];
+    bi_presented[host] = null;
+    seen.timed_out = 1'b1;
+    bi_end(seen);
+    if (!marked[host]) bi_withdrawn[host].push_back(seen);
+  endfunction
+
+  // The host reports a BI withdrawn before it was taken, at its edge, before
+  // the scoreboard's step of that edge. It passes if the
+  // scoreboard's bounds let the host be marked in that cycle, and fails once
+  // a BI_UNRESP read shows the host unmarked then, or if no proof of a mark
+  // comes before the clear or the end of the test.
+  function void bi_withdrawn_at(int unsigned host, line_t line, longint unsigned at);
+    lam_mark_check_t check;
+    string message = $sformatf("host %0d: BI of line 0x%0h withdrawn in cycle %0d before it was taken", host, line, at);
+    withdrawals++;
+    if (at <= unmarked_to[host] || !may_be_marked(host, at)) begin
+      fail({message, ", while the host could not be marked"});
+      return;
+    end
+    if (marked[host]) begin
+      mark_checks_excused++;
+      return;
+    end
+    check.host = host;
+    check.at = at;
+    check.message = message;
+    check.possible = 1'b1;
+    mark_checks.push_back(check);
+    mark_checks_waited++;
+  endfunction
+
   function void bi_report();
     int unsigned unsure = 0;
     foreach (maybe_marked[h]) unsure += maybe_marked[h] && !marked[h];
@@ -1409,6 +1460,7 @@ class lam_scoreboard;
              marked.sum() with (int'(item)), unsure, maybe_rises);
     $display("BI: %0d checks excused by a mark, %0d waited for BI_UNRESP, %0d failed once it showed the host unmarked, %0d undecided",
              mark_checks_excused, mark_checks_waited, mark_checks_failed, mark_checks_undecided);
+    $display("BI: %0d BIs withdrawn before they were taken", withdrawals);
     $display("BI: %0d first valid, %0d taken, %0d BI_ACKs (%0d strays), %0d recall BIs in %0d recalls, %0d timeouts seen, longest answer %0d cycles",
              bis_seen, bis_taken, bi_acks, bi_strays, recall_bis, recalls, bi_timeouts, max_bi_answer);
     $display("BI: %0d READ_S records, %0d granted, %0d grants refused, %0d EVICT records, %0d changes waited for holders",
@@ -1419,6 +1471,7 @@ class lam_scoreboard;
     foreach (bi_presented[h]) begin
       bi_presented[h] = null;
       bi_pending[h].delete();
+      bi_withdrawn[h].delete();
       marked[h] = 1'b0;
       maybe_marked[h] = 1'b0;
       unmarked_to[h] = cycle;
