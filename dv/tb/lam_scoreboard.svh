@@ -949,7 +949,7 @@ class lam_scoreboard;
     end
     if (!intake_error && changes_line(rec.op)) begin
       check_change(rec, txn);
-      for (int h = 0; h < NUM_HOSTS; h++) end_held_before_mark(h, rec.line);
+      for (int h = 0; h < NUM_HOSTS; h++) if (!kept_in_lock_mask(h, rec.line, txn)) end_held_before_mark(h, rec.line);
     end
     lam_model_record(int'(txn.host), rec.line, int'(rec.op), int'(rec.status), int'(rec.grant));
     if (!intake_error && rec.op == OP_READ_S && rec.grant) begin
@@ -1124,6 +1124,18 @@ class lam_scoreboard;
     logic [HOST_W+LINE_ADDR_W-1:0] key = host_line(host, line);
     if (marked[host] || maybe_marked[host] || !held_before_mark.exists(key)) return;
     if (held_before_mark[key] > cycle) held_before_mark[key] = cycle;
+  endfunction
+
+  // A change granted while a holder is marked keeps the holder in its lock
+  // entry's mask, and the filter takes the mask back when the entry frees,
+  // even after the clear. The grant is not seen at the ports, so a change
+  // accepted before the clear can take effect, that sent the host no BI of
+  // the line after the clear, is taken to keep it.
+  function bit kept_in_lock_mask(int unsigned host, line_t line, lam_txn txn);
+    logic [HOST_W+LINE_ADDR_W-1:0] key = host_line(host, line);
+    if (!(cleared_marked[host] || cleared_maybe[host]) || !held_before_mark.exists(key)) return 1'b0;
+    if (txn.accept_cycle >= cleared_at[host] + UnmarkRecords) return 1'b0;
+    return !(bi_latest.exists(key) && bi_latest[key].first_cycle > cleared_at[host]);
   endfunction
 
   function bit permitted_after_mark(lam_bi_seen seen);
