@@ -269,9 +269,8 @@ class bi_lock_mark_cleared_test extends lam_bi_test;
       env.mem.read_latency_lines.delete(line);
       note("FETCH_ADD acceptance less WRITE acceptance", int'(change.accept_cycle) - int'(write.accept_cycle));
 
-      // The mask kept the host, so the line goes back to the filter with it.
-      // Its EVICT takes it out, so that the WRITE below sends it no BI.
-      send(0, evict_req(line));
+      // The mask kept the host, so the line goes back to the filter with it
+      // and the WRITE below may send it a BI.
       wait_quiet();
       clear_log(ERR_BI_TIMEOUT);
       write_all('{line, other});
