@@ -661,6 +661,15 @@ class bi_timeout_cycles_test extends lam_bi_rules_test;
     counter_of(slice, CounterBiStray, strays);
     answer_after(1, answer - BiValidDelay - 1, answer - BiValidDelay - 1);
     issue_now(0, write_req(line, random_data()), write);
+
+    // BI_UNRESP in the first cycle that shows a late host's mark, which
+    // places the mark before the WRITE's record for the scoreboard.
+    if (!in_time) begin
+      logic [APB_DATA_W-1:0] unresp;
+      read_at(REG_BI_UNRESP, write.accept_cycle + BiRequestDelay + timeout_of(timeout) + TimeoutTaken + UnrespDelay,
+              unresp);
+      check(unresp[1], $sformatf("%s: BI_UNRESP 0x%0h in the first cycle of the mark", what, unresp));
+    end
     wait_done(write);
     wait_quiet();
     expect_bi_cycles(line, write.accept_cycle, 1, what);
