@@ -414,8 +414,8 @@ Three plants were not caught by the tests run on them, and these are open:
 * Grant 0 one cycle late (``lam_lock`` reads BI_UNRESP through a register
   for the grant, so grant 0 starts 10 cycles after the mark, not 9).
   ``bi_marked_latency`` and ``bi_mark_rules`` passed on it.
-  ``bi_unresponsive_host`` failed only with the errors it also gives
-  without a plant. We did not look for a READ_S of the marked host
+  ``bi_unresponsive_host`` failed only with the errors it then also gave
+  without a plant (see below). We did not look for a READ_S of the marked host
   recorded exactly nine cycles after the mark in these runs.
 * A READ_S answered with an error refused (``ret_granted`` and
   ``!ret.err``). Its response carries an error status, which excuses grant
@@ -428,13 +428,11 @@ Three plants were not caught by the tests run on them, and these are open:
   refused, and ``progress_storm`` sends no READ_S. Why no READ_S met the
   plant in the first two was not looked into.
 
-On the tree without a plant, with only the ``mark`` calls removed,
-``bi_extent_recall``, ``bi_random``, ``bi_random_errors`` and
-``bi_late_ack`` pass at seed 11, and ``bi_host_late_never``, ``bi_unresponsive_host`` and ``bi_timeout_cycles``
-fail. The first two fail at the scoreboard's check of a holder with no BI,
-for host 0 in both (in ``bi_host_late_never`` in the phase where it takes no
-BIs).
-``bi_timeout_cycles`` fails in the rounds that answer late, where the record
-follows the BI_ACK by 15 cycles and no BI_UNRESP read places host 1's mark.
-The messages in the table are ones that the tree without a plant does not
-give.
+The plants were run on a testbench that did not yet end a BI withdrawn at
+its host's mark, or read BI_UNRESP at the late host's mark in
+``bi_timeout_cycles``. On that testbench without a plant,
+``bi_host_late_never``, ``bi_unresponsive_host`` and ``bi_timeout_cycles``
+failed for those reasons, and ``bi_extent_recall``, ``bi_random``,
+``bi_random_errors`` and ``bi_late_ack`` passed at seed 11. The messages in
+the table are ones that the tree without a plant does not give. The plants
+were not run again on the testbench that ends withdrawn BIs.
