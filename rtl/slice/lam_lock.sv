@@ -563,14 +563,12 @@ module lam_lock
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         unpin_held_q <= 1'b0;
+        unpin_lock_q <= '0;
       end else begin
         unpin_held_q <= unpin_valid;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (unpin_valid) begin
-        unpin_lock_q <= unpin_pick;
+        if (unpin_valid) begin
+          unpin_lock_q <= unpin_pick;
+        end
       end
     end
 
