@@ -48,8 +48,12 @@ package lam_pkg;
   // Response buffering between a slice and a host port, per host per slice
   localparam int unsigned RSP_CREDITS = 2;
 
+  // TWO-LINE OPERATIONS
+  localparam int unsigned PAIR_ENTRIES = 32;
+  localparam int unsigned PAIR_IDX_W = $clog2(PAIR_ENTRIES);
+
   localparam int unsigned SEQ_W = 16;
-  localparam int unsigned RD_CTX_W = 32;
+  localparam int unsigned RD_CTX_W = 34;
   localparam int unsigned WR_CTX_W = 32;
 
   // SNOOP FILTER AND BACK-INVALIDATION
@@ -106,7 +110,9 @@ package lam_pkg;
     ST_DECODE_ERR  = 3'd1,
     ST_ACCESS_ERR  = 3'd2,
     ST_REQUEST_ERR = 3'd3,
-    ST_MEM_ERR     = 3'd4
+    ST_MEM_ERR     = 3'd4,
+    ST_RETRY       = 3'd5,  // half of a pair that waited too long, send it again
+    ST_NOT_APPLIED = 3'd6   // half of a pair that the other half's vote failed
   } lam_status_e;
 
   // IEEE 754 exception flags
@@ -121,6 +127,7 @@ package lam_pkg;
   // HOST MESSAGES
   // FLUSH carries its range length in bytes in data[63:0].
   typedef struct packed {
+    logic                  pair;      // half of a two-line operation
     lam_op_e               op;
     lam_etype_e            etype;
     logic [ADDR_W-1:0]     addr;
@@ -131,6 +138,9 @@ package lam_pkg;
   } lam_host_req_t;
 
   typedef struct packed {
+    logic                  pair;      // answers a message with pair set
+    logic                  half;      // with pair: PA[6] of the line answered
+    logic                  applied;   // with pair: the pair took effect
     logic [TAG_W-1:0]      tag;
     lam_status_e           status;
     logic                  poison;
@@ -160,11 +170,44 @@ package lam_pkg;
   } lam_bi_ack_t;
 
   // SLICE INTAKE
-  // One granted request from the slice arbiter to a slice.
+  // One granted request from the slice arbiter to a slice. A message with
+  // pair set is a half of an admitted pair with its entry, unless pair_err
+  // is set: then it failed the port's pair checks and is a request error.
   typedef struct packed {
+    logic                  pair_err;
+    logic [PAIR_IDX_W-1:0] pair_entry;
     logic [HOST_W-1:0]     host;
     lam_host_req_t         req;
   } lam_slice_req_t;
+
+  // TWO-LINE VOTES AND DECISIONS
+  // A no vote's class, and the class that a not-applied decision passes on
+  // to a half that voted yes.
+  typedef enum logic [1:0] {
+    PV_RETRY   = 2'd0,  // way wait ended, or a parked half withdrew
+    PV_COMPARE = 2'd1,  // CAS compare failed
+    PV_OTHER   = 2'd2   // poison, fill error or intake error
+  } lam_pair_cls_e;
+
+  typedef enum logic [1:0] {
+    PV_YES      = 2'd0,
+    PV_NO       = 2'd1,
+    PV_WITHDRAW = 2'd2  // a parked half whose cache set is held, retry if undecided
+  } lam_pair_vote_e;
+
+  // Vote of one half, slice to lam_pair
+  typedef struct packed {
+    logic [PAIR_IDX_W-1:0] entry;
+    lam_pair_vote_e        vote;
+    lam_pair_cls_e         cls;
+  } lam_pair_vote_t;
+
+  // Decision for a half that voted yes, lam_pair to a slice
+  typedef struct packed {
+    logic [PAIR_IDX_W-1:0] entry;
+    logic                  applied;
+    lam_pair_cls_e         cls;      // the other half's no vote when not applied
+  } lam_pair_dec_t;
 
   // Response from a slice to the host ports, one per slice per cycle.
   typedef struct packed {
@@ -275,10 +318,14 @@ package lam_pkg;
     TR_FOLD      = 3'd1,  // accumulator rounded to storage format
     TR_WRITEBACK = 3'd2,  // line value sent to memory
     TR_FLUSH     = 3'd3,  // FLUSH completion
-    TR_POISON_WB = 3'd4   // poisoned line rewritten after a READ miss error
+    TR_POISON_WB = 3'd4,  // poisoned line rewritten after a READ miss error
+    TR_PROBE     = 3'd5   // a pair half's probe, which casts its vote
   } lam_trace_kind_e;
 
   typedef struct packed {
+    logic                   pair;        // probe or final slot of a pair half
+    logic [PAIR_IDX_W-1:0]  pair_entry;
+    logic                   applied;     // TR_OP of a pair half: the pair took effect
     lam_trace_kind_e        kind;
     logic [HOST_W-1:0]      host;
     logic [TAG_W-1:0]       tag;
@@ -339,6 +386,10 @@ package lam_pkg;
     logic                  bi_stray;        // BI_ACKs that matched nothing
     logic                  recall;          // recalls started
     logic                  grant_refused;   // READ_S answered with grant clear
+    logic                  pair_admitted;   // pair halves granted
+    logic                  pair_applied;    // pair halves answered applied
+    logic                  pair_failed;     // pair halves answered not applied
+    logic                  pair_retry;      // pair halves answered ST_RETRY
   } lam_slice_evt_t;
   localparam int unsigned NUM_EVENTS = $bits(lam_slice_evt_t);
 
@@ -417,6 +468,21 @@ package lam_pkg;
 
   function automatic logic is_fetching(lam_op_e op);
     return op inside {OP_FETCH_ADD, OP_FETCH_FADD, OP_SWAP, OP_FETCH_MIN, OP_FETCH_MAX, OP_CAS};
+  endfunction
+
+  // The opcodes and element types that have a two-line form in a build
+  function automatic logic pair_form(lam_op_e op, lam_etype_e etype, logic cas128);
+    unique case (op)
+      OP_READ, OP_WRITE: return 1'b1;
+      OP_FETCH_ADD: return etype inside {ET_S32, ET_U32, ET_S64, ET_U64};
+      OP_FETCH_FADD: return etype inside {ET_F32, ET_F64};
+      OP_SWAP, OP_FETCH_MIN, OP_FETCH_MAX:
+      return etype inside {ET_S32, ET_U32, ET_F32, ET_S64, ET_U64, ET_F64};
+      OP_CAS:
+      return (etype inside {ET_S32, ET_U32, ET_F32, ET_S64, ET_U64, ET_F64})
+          || (cas128 && (etype == ET_B128));
+      default: return 1'b0;
+    endcase
   endfunction
 
 endpackage

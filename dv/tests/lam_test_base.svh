@@ -69,7 +69,7 @@ class lam_test;
   // REQUESTS
   function lam_host_req_t request(lam_op_e op, lam_etype_e etype, logic [ADDR_W-1:0] addr,
                                   logic [MASK_W-1:0] mask = '1, logic [DATA_W-1:0] data = '0, bit poison = 1'b0);
-    lam_host_req_t req;
+    lam_host_req_t req = '0;
     req.op = op;
     req.etype = etype;
     req.addr = addr;
@@ -105,7 +105,7 @@ class lam_test;
 
   // Requests the engine must refuse, one of each error class.
   function lam_host_req_t error_req(line_t line);
-    lam_host_req_t req;
+    lam_host_req_t req = '0;
     case ($urandom_range(5))
       0: begin
         req = read_req(line);

@@ -332,7 +332,7 @@ class bi_non_changing_test extends lam_bi_rules_test;
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       line_t line;
       line_t fill[$];
-      lam_host_req_t req;
+      lam_host_req_t req = '0;
       lam_probe probe;
       longint unsigned from;
       logic [NUM_HOSTS-1:0] holders = 8'h03;
@@ -1328,7 +1328,7 @@ class bi_marked_latency_test extends lam_bi_rules_test;
 
     foreach (lines[i]) begin
       lam_probe probe;
-      lam_host_req_t req;
+      lam_host_req_t req = '0;
       case (i % 3)
         0: req = fetch_add_req(lines[i], 2, 5);
         1: req = write_req(lines[i], random_data());

@@ -275,7 +275,7 @@ class flush_failure_out_of_range_test extends lam_flush_error_test;
       line_t line;
       line_t target;
       logic [63:0] length = LINE_BYTES;
-      lam_host_req_t decode_req;
+      lam_host_req_t decode_req = '0;
       lam_probe bystander;
       lam_probe decode;
       lam_probe flush;

@@ -933,7 +933,7 @@ class read_errors_without_write_slot_test extends lam_model_test;
       while (!reads[i].accepted) step();
     end
     foreach (failing[i]) begin
-      lam_host_req_t req;
+      lam_host_req_t req = '0;
       case (i % 3)
         0: req = fetch_add_req(failing[i], 0, 1);
         1: req = read_req(failing[i]);

@@ -137,8 +137,8 @@ class issue_distance_fp_test extends lam_ops_test;
       for (int consumer = 0; consumer < 5; consumer++) begin
         for (int distance = 1; distance <= 5; distance++) begin
           line_t line = make_line(distance % 2, 15, 4500 + 32 * producer + consumer);
-          lam_host_req_t first;
-          lam_host_req_t second;
+          lam_host_req_t first = '0;
+          lam_host_req_t second = '0;
           send(0, posted_req(OP_FADD_P, ET_F32, line));
           wait_quiet();
           case (producer)

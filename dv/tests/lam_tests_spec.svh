@@ -174,7 +174,7 @@ class request_poison_bits_test extends lam_spec_test;
       line_t cached = fresh_line(s);
       line_t empty_miss = fresh_line(s);
       line_t empty_clean_miss = fresh_line(s);
-      lam_host_req_t req;
+      lam_host_req_t req = '0;
       lam_probe probe;
       lam_probe flush;
       logic [DATA_W-1:0] old_data;
@@ -243,7 +243,7 @@ class dirty_without_change_test extends lam_spec_test;
     line_t line = fresh_line(kind % 2);
     lam_probe reader;
     lam_probe flush;
-    lam_host_req_t req;
+    lam_host_req_t req = '0;
     logic [63:0] element;
     int unsigned writebacks;
 
@@ -478,7 +478,7 @@ class register_races_test extends lam_spec_test;
                              output int update, input int unsigned slice = 0);
     logic [APB_DATA_W-1:0] earlier;
     logic [APB_DATA_W-1:0] value;
-    lam_host_req_t sent;
+    lam_host_req_t sent = '0;
     update = -1;
     for (int offset = -2; offset < int'(Window); offset++) begin
       if (clear_addr != 0 || clear_value != 0) write_reg(clear_addr, clear_value);
@@ -497,7 +497,7 @@ class register_races_test extends lam_spec_test;
     int update;
     logic [APB_DATA_W-1:0] value;
     logic [APB_DATA_W-1:0] base;
-    lam_host_req_t sent;
+    lam_host_req_t sent = '0;
     logic [APB_ADDR_W-1:0] counter = counter_addr(0, 1);
 
     begin_spec();
@@ -1159,7 +1159,7 @@ class memory_error_log_test extends lam_spec_test;
     set_latency(40);
     for (int s = 0; s < NUM_SLICES; s++) begin
       line_t line;
-      lam_host_req_t req;
+      lam_host_req_t req = '0;
       lam_probe probe;
       logic [APB_DATA_W-1:0] counts[NUM_EVENTS];
       logic [APB_DATA_W-1:0] value;
@@ -1308,7 +1308,7 @@ class apb_access_rules_test extends lam_spec_test;
     bit slverr;
     longint unsigned setup;
     longint unsigned done;
-    lam_host_req_t error;
+    lam_host_req_t error = '0;
     begin_spec();
 
     // strobes and protection ignored
@@ -1731,7 +1731,7 @@ class payload_layouts_test extends lam_spec_test;
   endfunction
 
   virtual task run();
-    lam_host_req_t req;
+    lam_host_req_t req = '0;
     lam_host_rsp_t rsp;
     lam_trace_t rec;
     lam_axi_ax_t ax;

@@ -167,6 +167,8 @@ module lam_sarb
 
     always_ff @(posedge clk) begin
       if (take && grant_valid) begin
+        out_q.pair_err <= 1'b0;
+        out_q.pair_entry <= '0;
         out_q.host <= grant_host;
         out_q.req  <= granted_req;
       end

@@ -185,6 +185,7 @@ module lam_intake
     end
     kind.poison = poison;
     kind.full   = &mask;
+    kind.pair   = 1'b0;
     return kind;
   endfunction
 
@@ -428,7 +429,7 @@ module lam_intake
           cached: hit,
           entry: hit ? tag_intake_entry : '0
       };
-  assign ready_route = to_ready(hit, blocked, i3_q.kind.cls);
+  assign ready_route = to_ready(hit, blocked, i3_q.kind.cls, i3_q.kind.pair);
 
   // An owner that must wait stays in its lock entry, which routes it when
   // the wait ends. i3_q.lock is also the entry of an appended READ_S.

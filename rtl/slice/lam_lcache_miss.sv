@@ -98,9 +98,11 @@ module lam_lcache_miss
   logic issue_route_ready;
   logic release_route_ready;
 
-  assign issue_route_ready = to_ready(lock_issue_route.cached, 1'b0, lock_issue_route.kind.cls);
+  assign issue_route_ready = to_ready(lock_issue_route.cached, 1'b0, lock_issue_route.kind.cls,
+      lock_issue_route.kind.pair);
   assign release_route_ready = to_ready(
-      lock_release_route.cached, lock_release_route_blocked, lock_release_route.kind.cls
+      lock_release_route.cached, lock_release_route_blocked, lock_release_route.kind.cls,
+      lock_release_route.kind.pair
   );
 
   assign queue_push[0] = intake_miss_valid;

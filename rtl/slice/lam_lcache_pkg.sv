@@ -36,6 +36,7 @@ package lam_lcache_pkg;
     lam_acc_fmt_e acc;         // posted FP add that accumulates wide
     logic         poison;      // WRITE with poisoned data
     logic         full;        // WRITE with every byte set
+    logic         pair;        // WRITE or fetching half of an admitted pair: probe, then final
   } lam_kind_t;
 
   // An owner ready to proceed, routed to the ready FIFO or the miss queue.
@@ -183,8 +184,21 @@ package lam_lcache_pkg;
     SLOT_EVICT      = 4'd7,
     SLOT_FLUSH_WB   = 4'd8,
     SLOT_FLUSH      = 4'd9,
-    SLOT_DROP       = 4'd10   // EVICT: no cache entry, no memory, zero data
+    SLOT_DROP       = 4'd10,  // EVICT: no cache entry, no memory, zero data
+    SLOT_PROBE      = 4'd11,  // pair half: reads its line and votes, writes no result
+    SLOT_ANSWER     = 4'd12   // pair half not applied: answers, writes no result
   } lam_slot_e;
+
+  // Outcome of a pair half whose pair is not applied, which its answer slot
+  // turns into the response: its own no vote, or the other half's class
+  // after a yes vote.
+  typedef enum logic [2:0] {
+    PO_RETRY       = 3'd0,  // ST_RETRY, data 0
+    PO_COMPARE     = 3'd1,  // ST_OK, old element, match 0
+    PO_POISON      = 3'd2,  // own probe found the line poisoned: ST_OK, old element, poison 1
+    PO_MEM_ERR     = 3'd3,  // own fill failed: ST_MEM_ERR, data 0, poison 1
+    PO_NOT_APPLIED = 3'd4   // other half's no vote of class other: ST_NOT_APPLIED, old element
+  } lam_pair_out_e;
 
   typedef struct packed {
     lam_slot_e              kind;
@@ -205,6 +219,11 @@ package lam_lcache_pkg;
     lam_fflags_t            flags;         // FLUSH completion
     logic                   grant;         // READ_S: the host may keep the line
     logic [LINE_ADDR_W-1:0] line;          // writeback slots
+    logic                   pair;          // probe or final slot of a pair half
+    logic [PAIR_IDX_W-1:0]  pair_entry;
+    logic                   pair_line;     // SLOT_PROBE or SLOT_ANSWER with a cache entry
+    logic                   applied;       // final slot of a pair decided applied: always writes
+    lam_pair_out_e          pair_out;      // SLOT_ANSWER: what it answers
   } lam_slot_t;
 
   // Request fields carried from D2 to D7
@@ -251,9 +270,10 @@ package lam_lcache_pkg;
   // HELPERS
   // Owners of cached lines, WRITE misses and EVICTs issue from the ready
   // FIFO. Every other owner goes to memory first, and so does a WRITE whose
-  // line was still leaving the cache when it was taken in.
-  function automatic logic to_ready(logic cached, logic blocked, lam_class_e cls);
-    return cached || ((cls == CL_WRITE) && !blocked) || (cls == CL_EVICT);
+  // line was still leaving the cache when it was taken in. A WRITE half of a
+  // pair allocates its line like an atomic.
+  function automatic logic to_ready(logic cached, logic blocked, lam_class_e cls, logic pair);
+    return cached || ((cls == CL_WRITE) && !pair && !blocked) || (cls == CL_EVICT);
   endfunction
 
   // Classes after which no host may keep an old copy of the line

@@ -96,9 +96,11 @@ module lam_lcache_ready
   logic [1:0] passed_q;
   logic [1:0] passed_next;
 
-  assign issue_route_ready = to_ready(lock_issue_route.cached, 1'b0, lock_issue_route.kind.cls);
+  assign issue_route_ready = to_ready(lock_issue_route.cached, 1'b0, lock_issue_route.kind.cls,
+      lock_issue_route.kind.pair);
   assign release_route_ready = to_ready(
-      lock_release_route.cached, lock_release_route_blocked, lock_release_route.kind.cls
+      lock_release_route.cached, lock_release_route_blocked, lock_release_route.kind.cls,
+      lock_release_route.kind.pair
   );
 
   assign ready_push[0] = intake_issue_ready_valid;

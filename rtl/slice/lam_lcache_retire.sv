@@ -130,6 +130,9 @@ module lam_lcache_retire
 
   always_comb begin
     rsp = '{
+        pair: 1'b0,
+        half: 1'b0,
+        applied: 1'b0,
         tag: info_d7.tag,
         status: ST_OK,
         poison: 1'b0,
@@ -218,6 +221,9 @@ module lam_lcache_retire
   assign wdone_resp = '{
           host: wr_host_q[wd_ctx.slot],
           rsp: '{
+              pair: 1'b0,
+              half: 1'b0,
+              applied: 1'b0,
               tag: wr_tag_q[wd_ctx.slot],
               status: wd_q.err ? ST_MEM_ERR : ST_OK,
               poison: 1'b0,
@@ -281,6 +287,9 @@ module lam_lcache_retire
 
   always_comb begin
     trace = '{
+        pair: 1'b0,
+        pair_entry: '0,
+        applied: 1'b0,
         kind: TR_OP,
         host: info_d7.host,
         tag: info_d7.tag,
@@ -312,6 +321,9 @@ module lam_lcache_retire
       end
       SLOT_POISON_WB: begin
         trace = '{
+            pair: 1'b0,
+            pair_entry: '0,
+            applied: 1'b0,
             kind: TR_POISON_WB,
             host: info_d7.host,
             tag: info_d7.tag,
@@ -328,6 +340,9 @@ module lam_lcache_retire
       end
       SLOT_FOLD: begin
         trace = '{
+            pair: 1'b0,
+            pair_entry: '0,
+            applied: 1'b0,
             kind: TR_FOLD,
             host: '0,
             tag: '0,
@@ -344,6 +359,9 @@ module lam_lcache_retire
       end
       SLOT_FLUSH_WB: begin
         trace = '{
+            pair: 1'b0,
+            pair_entry: '0,
+            applied: 1'b0,
             kind: TR_WRITEBACK,
             host: info_d7.host,
             tag: info_d7.tag,
@@ -360,6 +378,9 @@ module lam_lcache_retire
       end
       default: begin
         trace = '{
+            pair: 1'b0,
+            pair_entry: '0,
+            applied: 1'b0,
             kind: TR_WRITEBACK,
             host: '0,
             tag: '0,

@@ -245,6 +245,9 @@ module lam_resp
   assign slice_hport_rsp = '{
           host: rsp_host_q,
           rsp: '{
+              pair: 1'b0,
+              half: 1'b0,
+              applied: 1'b0,
               tag: rsp_header_q.tag,
               status: rsp_header_q.status,
               poison: rsp_header_q.poison,
