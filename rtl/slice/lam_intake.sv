@@ -238,6 +238,7 @@ module lam_intake
 
   assign intake_rbuf_alloc = accept;
   assign intake_rbuf_payload = '{
+          pair: req.pair,
           host: sarb_slice_req.host,
           tag: req.tag,
           op: req.op,

@@ -126,6 +126,7 @@ module lam_lcache_pipe
     end
     if (valid_q[D2]) begin
       info_q[3] <= '{
+          pair: payload.pair,
           host: payload.host,
           tag: payload.tag,
           op: payload.op,

@@ -184,9 +184,7 @@ package lam_lcache_pkg;
     SLOT_EVICT      = 4'd7,
     SLOT_FLUSH_WB   = 4'd8,
     SLOT_FLUSH      = 4'd9,
-    SLOT_DROP       = 4'd10,  // EVICT: no cache entry, no memory, zero data
-    SLOT_PROBE      = 4'd11,  // pair half: reads its line and votes, writes no result
-    SLOT_ANSWER     = 4'd12   // pair half not applied: answers, writes no result
+    SLOT_DROP       = 4'd10   // EVICT: no cache entry, no memory, zero data
   } lam_slot_e;
 
   // Outcome of a pair half whose pair is not applied, which its answer slot
@@ -219,15 +217,17 @@ package lam_lcache_pkg;
     lam_fflags_t            flags;         // FLUSH completion
     logic                   grant;         // READ_S: the host may keep the line
     logic [LINE_ADDR_W-1:0] line;          // writeback slots
-    logic                   pair;          // probe or final slot of a pair half
+    logic                   pair;          // slot of a half of an admitted pair
     logic [PAIR_IDX_W-1:0]  pair_entry;
-    logic                   pair_line;     // SLOT_PROBE or SLOT_ANSWER with a cache entry
-    logic                   applied;       // final slot of a pair decided applied: always writes
-    lam_pair_out_e          pair_out;      // SLOT_ANSWER: what it answers
+    logic                   probe;         // reads the line and votes, writes no result
+    logic                   answer;        // final slot of a half not applied, writes no result
+    logic                   applied;       // final slot of a half of an applied pair
+    lam_pair_out_e          pair_out;      // answer: what it answers
   } lam_slot_t;
 
   // Request fields carried from D2 to D7
   typedef struct packed {
+    logic                     pair;   // the message had pair set
     logic [HOST_W-1:0]        host;
     logic [TAG_W-1:0]         tag;
     lam_op_e                  op;
@@ -255,6 +255,7 @@ package lam_lcache_pkg;
   // REQUEST PAYLOAD
   // Everything of a request that is first needed at D2, in the request RAM.
   typedef struct packed {
+    logic                     pair;   // the message had pair set
     logic [HOST_W-1:0]        host;
     logic [TAG_W-1:0]         tag;
     lam_op_e                  op;

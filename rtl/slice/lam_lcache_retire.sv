@@ -269,6 +269,7 @@ module lam_lcache_retire
   assign pipe_rbuf_wr_valid = rewrite;
   assign pipe_rbuf_wr_idx = slot_d7.rbuf;
   assign pipe_rbuf_wr_payload = '{
+          pair: info_d7.pair,
           host: info_d7.host,
           tag: info_d7.tag,
           op: info_d7.op,
