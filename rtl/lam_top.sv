@@ -66,6 +66,20 @@ module lam_top
     output logic irq
 );
 
+  // PAIR ENTRIES
+  // Stand-in for the build option and the pair unit until that unit is
+  // wired: one entry is always offered.
+  localparam bit LAM_PAIR = 1'b1;
+
+  logic                  pair_sarb_free;
+  logic [PAIR_IDX_W-1:0] pair_sarb_entry;
+  logic                  sarb_pair_take;
+  logic                  unused_pair_take;
+
+  assign pair_sarb_free   = 1'b1;
+  assign pair_sarb_entry  = '0;
+  assign unused_pair_take = sarb_pair_take;
+
   // RESET
   logic rst_sync_n;
 
@@ -83,6 +97,8 @@ module lam_top
   lam_lock_rows_t [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               hport_sarb_lock_rows;
   logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               hport_sarb_shared;
   logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               hport_sarb_release;
+  logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               hport_sarb_pair;
+  logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               hport_sarb_pair_err;
   logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0]               sarb_hport_grant;
 
   // ARBITER TO SLICES
@@ -185,7 +201,9 @@ module lam_top
   // HOST PORTS
   for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_hport
     lam_hport #(
-        .LAM_BI(LAM_BI)
+        .LAM_BI    (LAM_BI),
+        .LAM_PAIR  (LAM_PAIR),
+        .LAM_CAS128(LAM_CAS128)
     ) hport (
         .clk                     (clk),
         .rst_n                   (rst_sync_n),
@@ -203,6 +221,8 @@ module lam_top
         .hport_sarb_lock_rows    (hport_sarb_lock_rows[host]),
         .hport_sarb_shared       (hport_sarb_shared[host]),
         .hport_sarb_release      (hport_sarb_release[host]),
+        .hport_sarb_pair         (hport_sarb_pair[host]),
+        .hport_sarb_pair_err     (hport_sarb_pair_err[host]),
         .sarb_hport_grant        (sarb_hport_grant[host]),
         .slice_hport_rsp_valid   (slice_rsp_valid_for_host[host]),
         .slice_hport_rsp         (slice_rsp_payload),
@@ -225,6 +245,7 @@ module lam_top
 
   // SLICE ARBITER
   lam_sarb #(
+      .LAM_PAIR       (LAM_PAIR),
       .LAM_CACHE_LINES(LAM_CACHE_LINES)
   ) sarb (
       .clk                     (clk),
@@ -236,6 +257,8 @@ module lam_top
       .hport_sarb_lock_rows    (hport_sarb_lock_rows),
       .hport_sarb_shared       (hport_sarb_shared),
       .hport_sarb_release      (hport_sarb_release),
+      .hport_sarb_pair         (hport_sarb_pair),
+      .hport_sarb_pair_err     (hport_sarb_pair_err),
       .sarb_hport_grant        (sarb_hport_grant),
       .xtbl_sarb_pending_valid (xtbl_sarb_pending_valid),
       .xtbl_sarb_pending_extent(xtbl_sarb_pending_extent),
@@ -243,7 +266,10 @@ module lam_top
       .slice_sarb_lock_busy    (slice_sarb_lock_busy),
       .sarb_slice_valid        (sarb_slice_valid),
       .sarb_slice_req          (sarb_slice_req),
-      .slice_sarb_ready        (slice_sarb_ready)
+      .slice_sarb_ready        (slice_sarb_ready),
+      .pair_sarb_free          (pair_sarb_free),
+      .pair_sarb_entry         (pair_sarb_entry),
+      .sarb_pair_take          (sarb_pair_take)
   );
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_sarb_extent

@@ -4,6 +4,8 @@ module lam_hport
   import lam_lcache_pkg::*;
 #(
     parameter  bit          LAM_BI      = 1'b1,
+    parameter  bit          LAM_PAIR    = 1'b1,
+    parameter  bit          LAM_CAS128  = 1'b1,
     parameter  int unsigned QUEUE_DEPTH = 8,
     parameter  int unsigned CAP         = HOST_CAP,
     parameter  int unsigned RESERVE     = HOST_RESERVE,
@@ -30,6 +32,8 @@ module lam_hport
     output lam_lock_rows_t [NUM_SLICES-1:0] hport_sarb_lock_rows,
     output logic [NUM_SLICES-1:0] hport_sarb_shared,  // a grant takes a shared entry
     output logic [NUM_SLICES-1:0] hport_sarb_release,  // a shared entry is returned
+    output logic [NUM_SLICES-1:0] hport_sarb_pair,  // the head is a half of a pair
+    output logic [NUM_SLICES-1:0] hport_sarb_pair_err,  // the head failed the pair checks
     input logic [NUM_SLICES-1:0] sarb_hport_grant,
 
     // SLICE RESPONSES FOR THIS HOST
@@ -63,6 +67,9 @@ module lam_hport
   localparam logic [USE_W-1:0] USE_CAP = USE_W'(CAP);
   localparam int unsigned ROUTE_W = EXTENT_W + SET_FIELD_W + $bits(lam_lock_rows_t);
   localparam int unsigned SET_LSB = LINE_OFFSET_W + 1;
+  localparam int unsigned BLOCK_W = ADDR_W - SLICE_BIT - 1;  // PA[51:7]
+  localparam int unsigned SLOT_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
+  localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(QUEUE_DEPTH - 1);
 
   // Rank of a status when the two halves of a FLUSH are joined. Intake
   // errors outrank a memory error, in the order in which intake checks them.
@@ -74,6 +81,18 @@ module lam_hport
       ST_MEM_ERR:     return 3'd1;
       default:        return 3'd0;
     endcase
+  endfunction
+
+  // Request checks of one pair half, the same decode as at intake
+  function automatic logic half_ok(lam_op_e op, lam_etype_e etype,
+                                   logic [LINE_OFFSET_W-1:0] offset, logic poison);
+    logic [3:0] size_log2;
+    logic fetching;
+    size_log2 = etype_log2_bytes(etype);
+    fetching = is_fetching(op);
+    return pair_form(op, etype, LAM_CAS128)
+        && !(fetching && ((offset & ((LINE_OFFSET_W'(1) << size_log2) - 1'b1)) != '0))
+        && !(fetching && poison);
   endfunction
 
   // INGRESS REGISTER
@@ -98,7 +117,82 @@ module lam_hport
 
   assign ingress_slice = ingress_q.addr[SLICE_BIT];
   assign ingress_is_flush = (ingress_q.op == OP_FLUSH);
-  assign ingress_tag_busy = tag_busy_q[ingress_q.tag];
+
+  // PAIR CHECK
+  // A message with pair set and PA[6] = 0 opens a pair when it leaves, and
+  // the next message closes it. The check is made from the open-pair
+  // register and the closing message in this register, and the first half
+  // stays undecided in its queue until then.
+  logic                                              open_q;
+  logic          [NUM_SLICES-1:0]                    open_queued_q;  // queues that hold the first half
+  logic          [NUM_SLICES-1:0][SLOT_W-1:0]        open_slot_q;
+  logic                                              decided_q;
+  logic                                              ingress_opens;
+  logic                                              ingress_closes;
+  logic                                              closing_match;
+  logic                                              ingress_half_ok;
+  logic                                              decide;
+  logic                                              push_half;
+  logic                                              push_err;
+
+  assign ingress_half_ok = half_ok(ingress_q.op, ingress_q.etype, ingress_q.addr[LINE_OFFSET_W-1:0],
+                                   ingress_q.poison);
+
+  if (LAM_PAIR) begin : gen_pair_check
+    logic               open_ok_q;
+    logic [  TAG_W-1:0] open_tag_q;
+    lam_op_e            open_op_q;
+    lam_etype_e         open_etype_q;
+    logic [BLOCK_W-1:0] open_block_q;
+
+    always_ff @(posedge clk) begin
+      if (ingress_leave && ingress_opens) begin
+        open_ok_q    <= ingress_half_ok;
+        open_tag_q   <= ingress_q.tag;
+        open_op_q    <= ingress_q.op;
+        open_etype_q <= ingress_q.etype;
+        open_block_q <= ingress_q.addr[ADDR_W-1:SLICE_BIT+1];
+      end
+    end
+
+    assign ingress_opens = ingress_q.pair && !ingress_slice && !open_q;
+    assign closing_match = open_ok_q && ingress_q.pair && ingress_slice
+        && (ingress_q.tag == open_tag_q) && (ingress_q.op == open_op_q)
+        && (ingress_q.etype == open_etype_q) && (ingress_q.addr[ADDR_W-1:SLICE_BIT+1] == open_block_q)
+        && ingress_half_ok;
+  end else begin : gen_no_pair_check
+    logic unused_half_ok;
+
+    assign ingress_opens = 1'b0;
+    assign closing_match = 1'b0;
+    assign unused_half_ok = ingress_half_ok;
+  end
+
+  assign ingress_closes = open_q;
+  assign decide = ingress_valid_q && open_q && !decided_q;
+  assign push_half = ingress_opens || (ingress_closes && closing_match);
+  assign push_err = ingress_closes ? !closing_match : ingress_q.pair && !ingress_opens;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q    <= 1'b0;
+      decided_q <= 1'b0;
+    end else if (ingress_leave) begin
+      open_q    <= ingress_opens;
+      decided_q <= 1'b0;
+    end else if (decide) begin
+      decided_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ingress_leave && ingress_opens) begin
+      open_queued_q <= queue_in_valid;
+    end
+  end
+
+  // The second half of a matching pair does not wait for its own tag.
+  assign ingress_tag_busy = tag_busy_q[ingress_q.tag] && !(ingress_closes && closing_match);
 
   // A FLUSH needs room in both queues and waits while an earlier one is open.
   assign ingress_room = ingress_is_flush ? (&queue_in_ready && !flush_active_q)
@@ -179,6 +273,78 @@ module lam_hport
     );
   end
 
+  // QUEUE MARKS
+  // Each queue entry carries a pair mark, an error mark and an undecided
+  // bit beside the queue, with pointers that follow the queue's own. The
+  // error mark of a first half is set in place when its pair fails, and the
+  // entry may be the head by then.
+  logic [NUM_SLICES-1:0][QUEUE_DEPTH-1:0] mark_half_q;
+  logic [NUM_SLICES-1:0][QUEUE_DEPTH-1:0] mark_err_q;
+  logic [NUM_SLICES-1:0][QUEUE_DEPTH-1:0] mark_undecided_q;
+  logic [NUM_SLICES-1:0][     SLOT_W-1:0] mark_write_q;
+  logic [NUM_SLICES-1:0][     SLOT_W-1:0] mark_read_q;
+  logic [NUM_SLICES-1:0]                  head_half;
+  logic [NUM_SLICES-1:0]                  head_err;
+  logic [NUM_SLICES-1:0]                  head_undecided;
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_mark
+    logic queue_empty;
+    logic mark_store;
+    logic mark_unload;
+
+    assign queue_empty = (queue_count[slice] == '0);
+    assign mark_store  = queue_in_valid[slice] && !(queue_empty && sarb_hport_grant[slice]);
+    assign mark_unload = sarb_hport_grant[slice] && !queue_empty;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mark_write_q[slice]     <= '0;
+        mark_read_q[slice]      <= '0;
+        mark_half_q[slice]      <= '0;
+        mark_err_q[slice]       <= '0;
+        mark_undecided_q[slice] <= '0;
+      end else begin
+        if (mark_store) begin
+          mark_write_q[slice] <= (mark_write_q[slice] == LAST_SLOT) ? '0 : mark_write_q[slice] + 1'b1;
+        end
+        if (mark_unload) begin
+          mark_read_q[slice] <= (mark_read_q[slice] == LAST_SLOT) ? '0 : mark_read_q[slice] + 1'b1;
+        end
+        if (queue_in_valid[slice]) begin
+          mark_half_q[slice][mark_write_q[slice]]      <= push_half;
+          mark_err_q[slice][mark_write_q[slice]]       <= push_err;
+          mark_undecided_q[slice][mark_write_q[slice]] <= ingress_opens;
+        end
+        if (decide && open_queued_q[slice]) begin
+          mark_err_q[slice][open_slot_q[slice]]       <= !closing_match;
+          mark_undecided_q[slice][open_slot_q[slice]] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (ingress_leave && ingress_opens) begin
+        open_slot_q[slice] <= mark_write_q[slice];
+      end
+    end
+
+    // An entry that falls through shows the marks it is pushed with.
+    always_comb begin
+      if (queue_empty) begin
+        head_half[slice]      = queue_in_valid[slice] && push_half;
+        head_err[slice]       = queue_in_valid[slice] && push_err;
+        head_undecided[slice] = queue_in_valid[slice] && ingress_opens;
+      end else begin
+        head_half[slice]      = mark_half_q[slice][mark_read_q[slice]];
+        head_err[slice]       = mark_err_q[slice][mark_read_q[slice]];
+        head_undecided[slice] = mark_undecided_q[slice][mark_read_q[slice]];
+      end
+    end
+
+    assign hport_sarb_pair[slice] = head_half[slice] && !head_err[slice];
+    assign hport_sarb_pair_err[slice] = head_err[slice];
+  end
+
   // REQUEST-BUFFER USE PER SLICE
   // A grant counts one entry, and the slice's report of a freed entry
   // uncounts one. A READ answered with a read error keeps its entry past its
@@ -202,7 +368,8 @@ module lam_hport
       end
     end
 
-    assign hport_sarb_valid[slice] = queue_out_valid[slice] && (use_q[slice] < USE_CAP);
+    assign hport_sarb_valid[slice] = queue_out_valid[slice] && !head_undecided[slice]
+        && (use_q[slice] < USE_CAP);
     assign hport_sarb_shared[slice] = (use_q[slice] >= USE_RESERVE);
 
     // A grant and a free in one cycle leave the shared use unchanged.
@@ -253,6 +420,8 @@ module lam_hport
   // The halves are taken from the response buffers as they arrive. A FLUSH
   // returns no data and no match bit, so only status, poison and flags are kept.
   logic          [     TAG_W-1:0] flush_tag_q;
+  logic                           flush_pair_q;
+  logic                           flush_side_q;  // PA[6] of a FLUSH with pair set
   logic          [NUM_SLICES-1:0] flush_half_q;
   lam_status_e                    flush_status_q;
   logic                           flush_poison_q;
@@ -310,6 +479,8 @@ module lam_hport
   always_ff @(posedge clk) begin
     if (flush_open) begin
       flush_tag_q    <= ingress_q.tag;
+      flush_pair_q   <= ingress_q.pair;
+      flush_side_q   <= ingress_q.addr[SLICE_BIT];
       flush_status_q <= ST_OK;
       flush_poison_q <= 1'b0;
       flush_flags_q  <= '0;
@@ -322,6 +493,8 @@ module lam_hport
 
   always_comb begin
     flush_rsp = '0;
+    flush_rsp.pair = flush_pair_q;
+    flush_rsp.half = flush_pair_q && flush_side_q;
     flush_rsp.tag = flush_tag_q;
     flush_rsp.status = flush_status_q;
     flush_rsp.poison = flush_poison_q;
@@ -387,25 +560,37 @@ module lam_hport
 
   // OUTSTANDING TAGS
   // A tag is busy from leaving the ingress register until its response is
-  // taken by the host.
-  logic             rsp_deliver;
-  logic [TAG_W-1:0] deliver_tag;
+  // taken by the host. The second half of a pair sets the second bit of its
+  // tag, so the first of the pair's two responses only clears that bit.
+  logic                rsp_deliver;
+  logic [   TAG_W-1:0] deliver_tag;
+  logic [NUM_TAGS-1:0] tag_second_q;
 
   assign rsp_deliver = host_rsp_valid && host_rsp_ready;
   assign deliver_tag = host_rsp.tag;
 
   for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : gen_tag
     logic tag_set;
+    logic tag_deliver;
     logic tag_clear;
 
-    assign tag_set   = ingress_leave && (ingress_q.tag == TAG_W'(tag));
-    assign tag_clear = rsp_deliver && (deliver_tag == TAG_W'(tag));
+    assign tag_set = ingress_leave && (ingress_q.tag == TAG_W'(tag));
+    assign tag_deliver = rsp_deliver && (deliver_tag == TAG_W'(tag));
+    assign tag_clear = tag_deliver && !tag_second_q[tag];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        tag_busy_q[tag] <= 1'b0;
-      end else if (tag_set || tag_clear) begin
-        tag_busy_q[tag] <= tag_set;
+        tag_busy_q[tag]   <= 1'b0;
+        tag_second_q[tag] <= 1'b0;
+      end else begin
+        if (tag_set || tag_clear) begin
+          tag_busy_q[tag] <= tag_set;
+        end
+        if (tag_set && ingress_closes && closing_match) begin
+          tag_second_q[tag] <= 1'b1;
+        end else if (tag_deliver) begin
+          tag_second_q[tag] <= 1'b0;
+        end
       end
     end
   end
