@@ -3,6 +3,8 @@ module lam_hport_chk
   import lam_pkg::*;
 #(
     parameter bit LAM_BI = 1'b1,
+    parameter bit LAM_PAIR = 1'b1,
+    parameter bit LAM_CAS128 = 1'b1,
     parameter int unsigned QUEUE_DEPTH = 8,
     parameter int unsigned CAP = HOST_CAP,
     parameter int unsigned RESERVE = HOST_RESERVE,
@@ -23,6 +25,8 @@ module lam_hport_chk
     input logic          [NUM_SLICES-1:0]                    hport_sarb_valid,
     input lam_host_req_t [NUM_SLICES-1:0]                    hport_sarb_req,
     input logic          [NUM_SLICES-1:0]                    hport_sarb_shared,
+    input logic          [NUM_SLICES-1:0]                    hport_sarb_pair,
+    input logic          [NUM_SLICES-1:0]                    hport_sarb_pair_err,
     input logic          [NUM_SLICES-1:0]                    sarb_hport_grant,
     input logic          [NUM_SLICES-1:0]                    slice_hport_rsp_valid,
     input lam_host_rsp_t [NUM_SLICES-1:0]                    slice_hport_rsp,
@@ -115,13 +119,77 @@ module lam_hport_chk
     ));
   end
 
+  // PAIR STREAM
+  // A message with pair set and PA[6] = 0 opens a pair as it leaves the
+  // ingress register, and the next message to leave closes it. The port
+  // decides in the first cycle in which the closing message is in the
+  // ingress register.
+  localparam int unsigned BLOCK_W = ADDR_W - SLICE_BIT - 1;
+
+  function automatic logic half_ok(lam_host_req_t req);
+    logic [3:0] size_log2;
+    logic [LINE_OFFSET_W-1:0] offset_low;
+    logic fetching;
+    size_log2 = etype_log2_bytes(req.etype);
+    offset_low = req.addr[LINE_OFFSET_W-1:0] & ((LINE_OFFSET_W'(1) << size_log2) - 1'b1);
+    fetching = is_fetching(req.op);
+    return pair_form(req.op, req.etype, LAM_CAS128) && !(fetching && (offset_low != '0))
+        && !(fetching && req.poison);
+  endfunction
+
+  logic                  open_q;
+  logic                  open_seen_q;  // the closing message has been in the ingress register
+  lam_host_req_t         open_req_q;
+  logic [NUM_SLICES-1:0] open_queued_q;
+  logic                  opens;
+  logic                  closes_match;
+
+  assign opens = LAM_PAIR && !open_q && ingress_q.pair && !ingress_q.addr[SLICE_BIT];
+  assign closes_match = open_q && ingress_q.pair && ingress_q.addr[SLICE_BIT]
+      && (ingress_q.tag == open_req_q.tag) && (ingress_q.op == open_req_q.op)
+      && (ingress_q.etype == open_req_q.etype)
+      && (ingress_q.addr[ADDR_W-1-:BLOCK_W] == open_req_q.addr[ADDR_W-1-:BLOCK_W])
+      && half_ok(open_req_q) && half_ok(ingress_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q      <= 1'b0;
+      open_seen_q <= 1'b0;
+    end else if (ingress_leave) begin
+      open_q      <= opens;
+      open_seen_q <= 1'b0;
+    end else if (open_q && ingress_valid_q) begin
+      open_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ingress_leave && opens) begin
+      open_req_q    <= ingress_q;
+      open_queued_q <= queue_in_valid;
+    end
+  end
+
+  // A first half is not granted before the message after it has been in
+  // the ingress register. It is the last entry of its queue while it waits.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_undecided
+    first_half_waits_a :
+    assert property (open_q && !open_seen_q && open_queued_q[slice] && (queue_count[slice] <= 1)
+        |-> !sarb_hport_grant[slice]);
+
+    first_half_waits_at_push_a :
+    assert property (ingress_leave && opens && queue_in_valid[slice] && (queue_count[slice] == '0)
+        |-> !sarb_hport_grant[slice]);
+  end
+
   // OUTSTANDING REQUESTS BY TAG
   // A tag is outstanding at the port from leaving the ingress register until
   // the host takes its response, and in a slice from its grant until the
-  // slice answers. A FLUSH is outstanding in both slices. An entry answered
-  // without a free is kept by the slice until a later free without a
-  // response.
-  logic [2**TAG_W-1:0] host_tags_q;
+  // slice answers. A FLUSH is outstanding in both slices, and a pair's tag
+  // until both its responses are taken. An entry answered without a free is
+  // kept by the slice until a later free without a response.
+  logic [2**TAG_W-1:0][1:0] host_tags_q;  // requests outstanding per tag
+  logic [2**TAG_W-1:0] pair_tags_q;  // tags of matched pairs
   logic [NUM_SLICES-1:0][2**TAG_W-1:0] slice_tags_q;
   logic [NUM_SLICES-1:0][USE_W-1:0] kept_q;
 
@@ -140,13 +208,19 @@ module lam_hport_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_tags_q  <= '0;
+      pair_tags_q  <= '0;
       slice_tags_q <= '0;
     end else begin
-      if (host_rsp_valid && host_rsp_ready) begin
-        host_tags_q[host_rsp.tag] <= 1'b0;
+      for (int tag = 0; tag < 2 ** TAG_W; tag++) begin
+        host_tags_q[tag] <= host_tags_q[tag]
+            + 2'(ingress_leave && (ingress_q.tag == TAG_W'(tag)))
+            - 2'(host_rsp_valid && host_rsp_ready && (host_rsp.tag == TAG_W'(tag)));
       end
-      if (ingress_leave) begin
-        host_tags_q[ingress_q.tag] <= 1'b1;
+      if (host_rsp_valid && host_rsp_ready && (host_tags_q[host_rsp.tag] == 2'd1)) begin
+        pair_tags_q[host_rsp.tag] <= 1'b0;
+      end
+      if (ingress_leave && closes_match) begin
+        pair_tags_q[ingress_q.tag] <= 1'b1;
       end
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         if (slice_hport_rsp_valid[slice]) begin
@@ -159,11 +233,61 @@ module lam_hport_chk
     end
   end
 
+  // Only the second half of a matched pair leaves with its tag outstanding.
   tag_not_reused_a :
-  assert property (ingress_leave |-> !host_tags_q[ingress_q.tag]);
+  assert property (ingress_leave && !closes_match |-> host_tags_q[ingress_q.tag] == '0);
+
+  second_half_tag_a :
+  assert property (ingress_leave && closes_match |-> host_tags_q[ingress_q.tag] == 2'd1);
 
   deliver_outstanding_a :
-  assert property (host_rsp_valid && host_rsp_ready |-> host_tags_q[host_rsp.tag]);
+  assert property (host_rsp_valid && host_rsp_ready |-> host_tags_q[host_rsp.tag] != '0);
+
+  // The tag is held until the last response of its requests is taken.
+  for (genvar tag = 0; tag < 2 ** TAG_W; tag++) begin : gen_tag_held
+    tag_held_a :
+    assert property (tag_busy_q[tag] == (host_tags_q[tag] != '0));
+  end
+
+  // PAIR MARKS
+  // A head offered as a pair half belongs to a matched pair, or is the first
+  // half of a pair whose closing message matches in the ingress register. A
+  // pair half is granted only with its partner, and a message of a matched
+  // pair is never granted alone or with the error mark.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_pair_mark
+    if (LAM_PAIR) begin : gen_pair_head
+      pair_head_matched_a :
+      assert property (hport_sarb_pair[slice] |-> hport_sarb_req[slice].pair
+          && !hport_sarb_pair_err[slice] && (pair_tags_q[hport_sarb_req[slice].tag]
+          || (slice == 0 && open_q && ingress_valid_q && closes_match
+          && hport_sarb_req[slice].tag == ingress_q.tag)));
+    end else begin : gen_no_pair_head
+      no_pair_head_a :
+      assert property (!hport_sarb_pair[slice]);
+    end
+
+    pair_granted_together_a :
+    assert property (sarb_hport_grant[slice] && hport_sarb_pair[slice]
+        |-> sarb_hport_grant[1-slice] && hport_sarb_pair[1-slice]
+        && hport_sarb_req[1-slice].tag == hport_sarb_req[slice].tag);
+
+    matched_never_single_a :
+    assert property (sarb_hport_grant[slice] && hport_sarb_valid[slice]
+        && hport_sarb_req[slice].pair && pair_tags_q[hport_sarb_req[slice].tag]
+        |-> hport_sarb_pair[slice]);
+
+    // Every head with pair set carries one of the two marks.
+    pair_set_marked_a :
+    assert property (hport_sarb_valid[slice] && hport_sarb_req[slice].pair
+        |-> hport_sarb_pair[slice] || hport_sarb_pair_err[slice]);
+  end
+
+  pair_heads_match_a :
+  assert property (&hport_sarb_pair |-> !hport_sarb_req[0].addr[SLICE_BIT]
+      && hport_sarb_req[1].addr[SLICE_BIT] && hport_sarb_req[0].op == hport_sarb_req[1].op
+      && hport_sarb_req[0].etype == hport_sarb_req[1].etype
+      && hport_sarb_req[0].addr[ADDR_W-1-:BLOCK_W] == hport_sarb_req[1].addr[ADDR_W-1-:BLOCK_W]
+      && half_ok(hport_sarb_req[0]) && half_ok(hport_sarb_req[1]));
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_slice_tags
     grant_tag_free_a :
@@ -193,9 +317,9 @@ module lam_hport_chk
   assert property (|flush_absorb |-> flush_active_q);
 
   // TAG VECTOR CONSISTENCY
-  // Every busy tag is held by exactly one request or response of this host.
-  // A FLUSH holds one tag for its two halves, so its halves are tracked here
-  // and counted once.
+  // Every outstanding request is held by exactly one item of this host. A
+  // FLUSH holds one tag for its two halves, so its halves are tracked here
+  // and counted once. The two halves of a pair are two requests.
   logic [NUM_SLICES-1:0][QUEUE_COUNT_W-1:0] flush_in_queue_q;
   logic [NUM_SLICES-1:0]                    flush_in_slice_q;
   logic [NUM_SLICES-1:0]                    flush_in_buffer_q;
@@ -233,6 +357,15 @@ module lam_hport_chk
     end
   end
 
+  int outstanding;
+
+  always_comb begin
+    outstanding = 0;
+    for (int tag = 0; tag < 2 ** TAG_W; tag++) begin
+      outstanding += int'(host_tags_q[tag]);
+    end
+  end
+
   always_comb begin
     held_items = int'(out_valid_q) + int'(flush_active_q);
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
@@ -243,7 +376,7 @@ module lam_hport_chk
   end
 
   tag_count_a :
-  assert property ($countones(tag_busy_q) == held_items);
+  assert property (outstanding == held_items);
 
   // CREDITS
   // Credits return one cycle after the response leaves the buffer.
@@ -327,6 +460,8 @@ endmodule
 
 bind lam_hport lam_hport_chk #(
     .LAM_BI(LAM_BI),
+    .LAM_PAIR(LAM_PAIR),
+    .LAM_CAS128(LAM_CAS128),
     .QUEUE_DEPTH(QUEUE_DEPTH),
     .CAP(CAP),
     .RESERVE(RESERVE)
@@ -343,6 +478,8 @@ bind lam_hport lam_hport_chk #(
     .hport_sarb_valid        (hport_sarb_valid),
     .hport_sarb_req          (hport_sarb_req),
     .hport_sarb_shared       (hport_sarb_shared),
+    .hport_sarb_pair         (hport_sarb_pair),
+    .hport_sarb_pair_err     (hport_sarb_pair_err),
     .sarb_hport_grant        (sarb_hport_grant),
     .slice_hport_rsp_valid   (slice_hport_rsp_valid),
     .slice_hport_rsp         (slice_hport_rsp),

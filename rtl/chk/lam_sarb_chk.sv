@@ -3,6 +3,7 @@ module lam_sarb_chk
   import lam_pkg::*;
   import lam_lcache_pkg::*;
 #(
+    parameter bit LAM_PAIR = 1'b1,
     parameter int unsigned LAM_CACHE_LINES = 256,
     localparam int unsigned SHARED_ENTRIES = RBUF_ENTRIES - NUM_HOSTS * HOST_RESERVE,
     localparam int unsigned POOL_W = $clog2(SHARED_ENTRIES + 1),
@@ -15,6 +16,8 @@ module lam_sarb_chk
     input lam_host_req_t  [ NUM_HOSTS-1:0][  NUM_SLICES-1:0] hport_sarb_req,
     input logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0] hport_sarb_shared,
     input logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0] hport_sarb_release,
+    input logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0] hport_sarb_pair,
+    input logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0] hport_sarb_pair_err,
     input logic           [ NUM_HOSTS-1:0][  NUM_SLICES-1:0] sarb_hport_grant,
     input logic                                              xtbl_sarb_pending_valid,
     input logic           [  EXTENT_W-1:0]                   xtbl_sarb_pending_extent,
@@ -24,7 +27,10 @@ module lam_sarb_chk
     input logic           [NUM_SLICES-1:0]                   sarb_slice_valid,
     input lam_slice_req_t [NUM_SLICES-1:0]                   sarb_slice_req,
     input logic           [NUM_SLICES-1:0]                   slice_sarb_ready,
-    input logic           [NUM_SLICES-1:0][      POOL_W-1:0] pool
+    input logic           [NUM_SLICES-1:0][      POOL_W-1:0] pool,
+    input logic                                              pair_sarb_free,
+    input logic           [PAIR_IDX_W-1:0]                   pair_sarb_entry,
+    input logic                                              sarb_pair_take
 );
 
   localparam int unsigned SET_LSB = LINE_OFFSET_W + 1;
@@ -41,6 +47,11 @@ module lam_sarb_chk
   logic [NUM_SLICES-1:0][NUM_HOSTS-1:0] grant;
   logic [NUM_SLICES-1:0][NUM_HOSTS-1:0] release_entry;
   logic [NUM_SLICES-1:0][NUM_HOSTS-1:0] shared_grant;
+  logic [NUM_SLICES-1:0][NUM_HOSTS-1:0] head_free;  // valid, no hold, and the slice can take
+  logic [NUM_SLICES-1:0][NUM_HOSTS-1:0] single_grantable;
+  logic [NUM_HOSTS-1:0]                 pair_grantable;
+  logic [NUM_HOSTS-1:0]                 pair_admitted;
+  logic [NUM_SLICES-1:0]                take;
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_slice
     for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_host
@@ -81,6 +92,26 @@ module lam_sarb_chk
       no_grant_empty_pool_a :
       assert property (grant[slice][host] && hport_sarb_shared[host][slice] |-> pool[slice] != '0);
 
+      assign head_free[slice][host] = hport_sarb_valid[host][slice] && take[slice]
+          && !(xtbl_sarb_pending_valid
+          && hport_sarb_req[host][slice].addr[EXTENT_LSB+:EXTENT_W] == xtbl_sarb_pending_extent)
+          && !slice_sarb_set_hold[slice][hport_sarb_req[host][slice].addr[SET_LSB+:SET_W]]
+          && (head_way_busy != '1) && !(hport_sarb_shared[host][slice] && pool[slice] == '0);
+      assign single_grantable[slice][host] = head_free[slice][host] && !hport_sarb_pair[host][slice];
+
+      // PAIR HALVES
+      // A pair half is granted only in a pair cycle, together with its
+      // partner, and a single grant carries its head's error mark.
+      pair_half_not_alone_a :
+      assert property (grant[slice][host] && hport_sarb_pair[host][slice]
+          |-> sarb_pair_take && grant[1-slice][host]);
+
+      single_carries_error_mark_a :
+      assert property (grant[slice][host] && !sarb_pair_take
+          |=> sarb_slice_req[slice].pair_err == $past(
+          hport_sarb_pair_err[host][slice]
+      ));
+
       // The granted request reaches the slice with its host index.
       grant_lands_a :
       assert property (grant[slice][host] |=> sarb_slice_valid[slice]
@@ -93,6 +124,19 @@ module lam_sarb_chk
     // ONE GRANT PER SLICE PER CYCLE
     one_grant_a :
     assert property ($onehot0(grant[slice]));
+
+    assign take[slice] = !sarb_slice_valid[slice] || slice_sarb_ready[slice];
+
+    // A pair cycle grants its pair and nothing else in either slice, and
+    // both Arbitrate registers get the halves with the offered entry.
+    pair_cycle_grants_pair_a :
+    assert property (sarb_pair_take |-> grant[slice] == pair_admitted);
+
+    pair_lands_a :
+    assert property (sarb_pair_take |=> sarb_slice_valid[slice] && !sarb_slice_req[slice].pair_err
+        && sarb_slice_req[slice].req.pair && sarb_slice_req[slice].pair_entry == $past(
+        pair_sarb_entry
+    ));
 
     one_release_a :
     assert property ($onehot0(release_entry[slice]));
@@ -121,13 +165,84 @@ module lam_sarb_chk
     )));
   end
 
+  // PAIR ADMISSION
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_pair_host
+    assign pair_grantable[host] = LAM_PAIR && pair_sarb_free && head_free[0][host]
+        && head_free[1][host] && hport_sarb_pair[host][0] && hport_sarb_pair[host][1];
+    assign pair_admitted[host] = sarb_pair_take && grant[0][host] && grant[1][host];
+  end
+
+  one_pair_a :
+  assert property (sarb_pair_take |-> $onehot(pair_admitted) && pair_sarb_free);
+
+  pair_admitted_grantable_a :
+  assert property (sarb_pair_take |-> (pair_admitted & ~pair_grantable) == '0);
+
+  same_host_in_both_a :
+  assert property (sarb_pair_take |=> sarb_slice_req[0].host == sarb_slice_req[1].host);
+
+  // A grantable pair is admitted unless the last cycle admitted one and a
+  // single head is grantable, and pairs in two cycles in a row leave no
+  // single head waiting.
+  pair_when_grantable_a :
+  assert property ((|pair_grantable) && !($past(sarb_pair_take) && (|single_grantable))
+      |-> sarb_pair_take);
+
+  pairs_take_turns_a :
+  assert property (sarb_pair_take && $past(sarb_pair_take) |-> single_grantable == '0);
+
+  // WAIT BOUNDS
+  // A pair grantable in every cycle from t is admitted by t + 15, and a
+  // single head grantable in every cycle from t is granted by t + 31.
+  localparam int unsigned PAIR_BOUND = 15;
+  localparam int unsigned SINGLE_BOUND = 31;
+
+  logic [NUM_HOSTS-1:0][5:0] pair_wait_q;
+  logic [NUM_SLICES-1:0][NUM_HOSTS-1:0][5:0] single_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_wait_q   <= '0;
+      single_wait_q <= '0;
+    end else begin
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (pair_grantable[host] && !pair_admitted[host]) begin
+          pair_wait_q[host] <= pair_wait_q[host] + 6'(pair_wait_q[host] != '1);
+        end else begin
+          pair_wait_q[host] <= '0;
+        end
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          if (single_grantable[slice][host] && !grant[slice][host]) begin
+            single_wait_q[slice][host] <= single_wait_q[slice][host]
+                + 6'(single_wait_q[slice][host] != '1);
+          end else begin
+            single_wait_q[slice][host] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_bound_host
+    pair_bound_a :
+    assert property (pair_grantable[host] && int'(pair_wait_q[host]) >= PAIR_BOUND
+        |-> pair_admitted[host]);
+
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_bound_slice
+      single_bound_a :
+      assert property (single_grantable[slice][host]
+          && int'(single_wait_q[slice][host]) >= SINGLE_BOUND |-> grant[slice][host]);
+    end
+  end
+
   // KNOWN CONTROL
   control_known_a :
-  assert property (!$isunknown({sarb_hport_grant, sarb_slice_valid}));
+  assert property (!$isunknown({sarb_hport_grant, sarb_slice_valid, sarb_pair_take}));
 
 endmodule
 
 bind lam_sarb lam_sarb_chk #(
+    .LAM_PAIR(LAM_PAIR),
     .LAM_CACHE_LINES(LAM_CACHE_LINES)
 ) sarb_chk (
     .clk                     (clk),
@@ -136,6 +251,8 @@ bind lam_sarb lam_sarb_chk #(
     .hport_sarb_req          (hport_sarb_req),
     .hport_sarb_shared       (hport_sarb_shared),
     .hport_sarb_release      (hport_sarb_release),
+    .hport_sarb_pair         (hport_sarb_pair),
+    .hport_sarb_pair_err     (hport_sarb_pair_err),
     .sarb_hport_grant        (sarb_hport_grant),
     .xtbl_sarb_pending_valid (xtbl_sarb_pending_valid),
     .xtbl_sarb_pending_extent(xtbl_sarb_pending_extent),
@@ -145,5 +262,8 @@ bind lam_sarb lam_sarb_chk #(
     .sarb_slice_valid        (sarb_slice_valid),
     .sarb_slice_req          (sarb_slice_req),
     .slice_sarb_ready        (slice_sarb_ready),
-    .pool                    (pool_q)
+    .pool                    (pool_q),
+    .pair_sarb_free          (pair_sarb_free),
+    .pair_sarb_entry         (pair_sarb_entry),
+    .sarb_pair_take          (sarb_pair_take)
 );
