@@ -66,10 +66,13 @@ module lam_hport_formal
   lam_lock_rows_t [     HOSTS-1:0][NUM_SLICES-1:0]                          sarb_lock_rows;
   logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          sarb_shared;
   logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          sarb_release;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          sarb_pair;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          sarb_pair_err;
   logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          grant;
   logic           [     HOSTS-1:0][NUM_SLICES-1:0]                          credit;
   logic           [NUM_SLICES-1:0]                                          unused_slice_valid;
   lam_slice_req_t [NUM_SLICES-1:0]                                          unused_slice_req;
+  logic                                                                     unused_pair_take;
 
   // Internal state read by the properties
   logic           [     HOSTS-1:0][NUM_SLICES-1:0][     USE_W-1:0]            use_count;
@@ -106,6 +109,7 @@ module lam_hport_formal
 
     lam_hport #(
         .LAM_BI     (host == 0),
+        .LAM_PAIR   (1'b0),
         .QUEUE_DEPTH(QUEUE_DEPTH),
         .CAP        (CAP),
         .RESERVE    (RESERVE)
@@ -126,6 +130,8 @@ module lam_hport_formal
         .hport_sarb_lock_rows    (sarb_lock_rows[host]),
         .hport_sarb_shared       (sarb_shared[host]),
         .hport_sarb_release      (sarb_release[host]),
+        .hport_sarb_pair         (sarb_pair[host]),
+        .hport_sarb_pair_err     (sarb_pair_err[host]),
         .sarb_hport_grant        (grant[host]),
         .slice_hport_rsp_valid   (rsp_valid[host]),
         .slice_hport_rsp         (rsp[host]),
@@ -190,9 +196,10 @@ module lam_hport_formal
   end
 
   lam_sarb #(
-      .HOSTS  (HOSTS),
-      .ENTRIES(ENTRIES),
-      .RESERVE(RESERVE)
+      .LAM_PAIR(1'b0),
+      .HOSTS   (HOSTS),
+      .ENTRIES (ENTRIES),
+      .RESERVE (RESERVE)
   ) sarb (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -203,6 +210,8 @@ module lam_hport_formal
       .hport_sarb_lock_rows    (sarb_lock_rows),
       .hport_sarb_shared       (sarb_shared),
       .hport_sarb_release      (sarb_release),
+      .hport_sarb_pair         (sarb_pair),
+      .hport_sarb_pair_err     (sarb_pair_err),
       .sarb_hport_grant        (grant),
       .xtbl_sarb_pending_valid (pending_valid),
       .xtbl_sarb_pending_extent(pending_extent),
@@ -210,7 +219,10 @@ module lam_hport_formal
       .slice_sarb_lock_busy    (lock_busy),
       .sarb_slice_valid        (unused_slice_valid),
       .sarb_slice_req          (unused_slice_req),
-      .slice_sarb_ready        (slice_ready)
+      .slice_sarb_ready        (slice_ready),
+      .pair_sarb_free          (1'b0),
+      .pair_sarb_entry         ('0),
+      .sarb_pair_take          (unused_pair_take)
   );
 
   assign pool = sarb.pool_q;
