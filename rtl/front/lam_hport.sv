@@ -341,7 +341,7 @@ module lam_hport
       end
     end
 
-    assign hport_sarb_pair[slice] = head_half[slice] && !head_err[slice];
+    assign hport_sarb_pair[slice] = head_half[slice] && !head_err[slice] && !head_undecided[slice];
     assign hport_sarb_pair_err[slice] = head_err[slice];
   end
 
