@@ -81,9 +81,6 @@ module lam_hport_chk
   assert property (!xtbl_hport_ready |-> !host_req_ready);
 
   // TAGS
-  leave_free_tag_a :
-  assert property (ingress_leave |-> !tag_busy_q[ingress_q.tag]);
-
   ingress_held_a :
   assert property (ingress_valid_q && !ingress_leave |=> ingress_valid_q && $stable(ingress_q));
 
@@ -234,6 +231,9 @@ module lam_hport_chk
   end
 
   // Only the second half of a matched pair leaves with its tag outstanding.
+  leave_free_tag_a :
+  assert property (ingress_leave && !closes_match |-> !tag_busy_q[ingress_q.tag]);
+
   tag_not_reused_a :
   assert property (ingress_leave && !closes_match |-> host_tags_q[ingress_q.tag] == '0);
 
@@ -250,16 +250,16 @@ module lam_hport_chk
   end
 
   // PAIR MARKS
-  // A head offered as a pair half belongs to a matched pair, or is the first
-  // half of a pair whose closing message matches in the ingress register. A
+  // A head offered as a pair half belongs to a matched pair, or to a pair
+  // whose closing message matches in the ingress register. A
   // pair half is granted only with its partner, and a message of a matched
   // pair is never granted alone or with the error mark.
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_pair_mark
     if (LAM_PAIR) begin : gen_pair_head
       pair_head_matched_a :
-      assert property (hport_sarb_pair[slice] |-> hport_sarb_req[slice].pair
+      assert property (hport_sarb_valid[slice] && hport_sarb_pair[slice] |-> hport_sarb_req[slice].pair
           && !hport_sarb_pair_err[slice] && (pair_tags_q[hport_sarb_req[slice].tag]
-          || (slice == 0 && open_q && ingress_valid_q && closes_match
+          || (open_q && ingress_valid_q && closes_match
           && hport_sarb_req[slice].tag == ingress_q.tag)));
     end else begin : gen_no_pair_head
       no_pair_head_a :
@@ -283,7 +283,7 @@ module lam_hport_chk
   end
 
   pair_heads_match_a :
-  assert property (&hport_sarb_pair |-> !hport_sarb_req[0].addr[SLICE_BIT]
+  assert property (&(hport_sarb_valid & hport_sarb_pair) |-> !hport_sarb_req[0].addr[SLICE_BIT]
       && hport_sarb_req[1].addr[SLICE_BIT] && hport_sarb_req[0].op == hport_sarb_req[1].op
       && hport_sarb_req[0].etype == hport_sarb_req[1].etype
       && hport_sarb_req[0].addr[ADDR_W-1-:BLOCK_W] == hport_sarb_req[1].addr[ADDR_W-1-:BLOCK_W]
