@@ -146,7 +146,8 @@ DV_RUNS = $(DV_OUT)/$(firstword $(DV_BUILDS))/model_fp.result $(DV_UNIT_RESULTS)
 # or under BUILD=all, and each counts as one run.
 include dv/sfilt/sfilt.mk
 include dv/bitrk/bitrk.mk
-DV_UNITS := sfilt_unit bitrk_unit
+include dv/hport/hport.mk
+DV_UNITS := sfilt_unit bitrk_unit hport_pair_unit
 DV_UNIT_RESULTS = $(if $(filter default,$(DV_BUILDS)),$(patsubst %,$(DV_OUT)/default/%.result,$(DV_UNITS)))
 
 .PHONY: dv-test dv-runs
@@ -223,3 +224,11 @@ $(DV_OUT)/%/model_fp.result:
 	@mkdir -p $(dir $@)
 	@if $(MAKE) --no-print-directory -C dv/model check > $(dir $@)model_fp.log 2>&1; then \
 	  echo PASS > $@; else echo FAIL > $@; fi
+
+# The host-port pair testbench at the seed of the run.
+$(DV_OUT)/%/hport_pair_unit.result:
+	@mkdir -p $(dir $@)
+	@begin=$$(date +%s); \
+	if timeout $(DV_TIMEOUT) $(MAKE) --no-print-directory hport-pair-test SEED=$(SEED) HPORT_OUT=$(dir $@)hport \
+	     > $(dir $@)hport_pair_unit.log 2>&1; then \
+	  echo "PASS $$(($$(date +%s) - begin))" > $@; else echo "FAIL $$(($$(date +%s) - begin))" > $@; fi
