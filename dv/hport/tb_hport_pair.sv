@@ -133,6 +133,30 @@ module tb_hport_pair;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Reached cases of the arbiter: a pair held back for a single head, and
+  // pairs in two cycles in a row
+  int unsigned pair_yields = 0;
+  int unsigned pair_runs = 0;
+  int unsigned pair_wait_max = 0;
+  int unsigned single_wait_max = 0;
+  logic pair_take_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pair_take_q && !pair_take && (|sarb.sarb_chk.pair_grantable)) pair_yields++;
+      if (pair_take_q && pair_take) pair_runs++;
+      pair_take_q <= pair_take;
+      for (int host = 0; host < HOSTS; host++) begin
+        if (sarb.sarb_chk.pair_wait_q[host] > pair_wait_max) pair_wait_max = sarb.sarb_chk.pair_wait_q[host];
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
+          if (sarb.sarb_chk.single_wait_q[slice][host] > single_wait_max) begin
+            single_wait_max = sarb.sarb_chk.single_wait_q[slice][host];
+          end
+        end
+      end
+    end
+  end
+
   // Offered entry: the next one after every take
   always @(posedge clk) begin
     if (pair_take) pair_entry <= pair_entry + 1'b1;
@@ -453,34 +477,45 @@ module tb_hport_pair;
           "no free entry: pair not admitted once an entry is free");
 
     // RANDOM MIX
-    $display("hport_pair: phase %s at cycle %0d", "random mix", cycle);
-    // Every host sends pairs and single requests to a few blocks while the
-    // slices stall at random, for the arbiter's bound monitors.
-    fork
-      for (int host = 0; host < HOSTS; host++) begin
-        automatic int unsigned sender = host;
-        fork
-          for (int item = 0; item < 60; item++) begin
-            automatic int unsigned tag = 128 + item;
-            automatic int unsigned block = $urandom_range(0, 3);
-            if ($urandom_range(0, 1) == 0) begin
-              send(sender, message(1'b1, OP_FETCH_ADD, ET_U64, block, 1'b0, 0, tag));
-              send(sender, message(1'b1, OP_FETCH_ADD, ET_U64, block, 1'b1, 0, tag));
-            end else begin
-              send(sender, message(1'b0, OP_READ, ET_S8, block, 1'($urandom_range(0, 1)), 0, tag));
+    // Every host sends pairs and single requests to a few blocks, first
+    // while the slices stall at random and then with no stall, for the
+    // arbiter's bound monitors.
+    for (int round = 0; round < 2; round++) begin
+      $display("hport_pair: phase random mix %0d at cycle %0d", round, cycle);
+      fork
+        for (int host = 0; host < HOSTS; host++) begin
+          automatic int unsigned sender = host;
+          automatic int unsigned base = 128 * round;
+          fork
+            for (int item = 0; item < 100; item++) begin
+              automatic int unsigned tag = base + item;
+              automatic int unsigned block = $urandom_range(0, 3);
+              if ($urandom_range(0, 1) == 0) begin
+                send(sender, message(1'b1, OP_FETCH_ADD, ET_U64, block, 1'b0, 0, tag));
+                send(sender, message(1'b1, OP_FETCH_ADD, ET_U64, block, 1'b1, 0, tag));
+              end else begin
+                send(sender, message(1'b0, OP_READ, ET_S8, block, 1'($urandom_range(0, 1)), 0, tag));
+              end
             end
+          join_none
+        end
+        if (round == 0) begin
+          repeat (3000) begin
+            @(posedge clk);
+            #2 slice_ready = 2'($urandom_range(0, 3));
           end
-        join_none
-      end
-      repeat (3000) begin
-        @(posedge clk);
-        #2 slice_ready = 2'($urandom_range(0, 3));
-      end
-    join
-    wait fork;
-    #2 slice_ready = '1;
-    settle(400);
+          #2 slice_ready = '1;
+        end
+      join
+      wait fork;
+      settle(400);
+    end
 
+    $display("hport_pair: %0d pairs held back for a single head, %0d pairs right after a pair", pair_yields,
+             pair_runs);
+    $display("hport_pair: longest wait while grantable %0d cycles for a pair, %0d for a single head",
+             pair_wait_max, single_wait_max);
+    check(pair_yields != 0 && pair_runs != 0, "the random mix did not reach both turns of the arbiter");
     $display("hport_pair: %0d checks, %0d errors", checks, errors);
     if (errors == 0) begin
       $display("hport_pair: passed");
