@@ -145,6 +145,18 @@ module lam_hport
     lam_etype_e         open_etype_q;
     logic [BLOCK_W-1:0] open_block_q;
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open_q    <= 1'b0;
+        decided_q <= 1'b0;
+      end else if (ingress_leave) begin
+        open_q    <= ingress_opens;
+        decided_q <= 1'b0;
+      end else if (decide) begin
+        decided_q <= 1'b1;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (ingress_leave && ingress_opens) begin
         open_ok_q    <= ingress_half_ok;
@@ -163,6 +175,8 @@ module lam_hport
   end else begin : gen_no_pair_check
     logic unused_half_ok;
 
+    assign open_q = 1'b0;
+    assign decided_q = 1'b0;
     assign ingress_opens = 1'b0;
     assign closing_match = 1'b0;
     assign unused_half_ok = ingress_half_ok;
@@ -172,18 +186,6 @@ module lam_hport
   assign decide = ingress_valid_q && open_q && !decided_q;
   assign push_half = ingress_opens || (ingress_closes && closing_match);
   assign push_err = ingress_closes ? !closing_match : ingress_q.pair && !ingress_opens;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q    <= 1'b0;
-      decided_q <= 1'b0;
-    end else if (ingress_leave) begin
-      open_q    <= ingress_opens;
-      decided_q <= 1'b0;
-    end else if (decide) begin
-      decided_q <= 1'b1;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (ingress_leave && ingress_opens) begin
@@ -331,13 +333,13 @@ module lam_hport
     // An entry that falls through shows the marks it is pushed with.
     always_comb begin
       if (queue_empty) begin
-        head_half[slice]      = queue_in_valid[slice] && push_half;
+        head_half[slice]      = LAM_PAIR && queue_in_valid[slice] && push_half;
         head_err[slice]       = queue_in_valid[slice] && push_err;
-        head_undecided[slice] = queue_in_valid[slice] && ingress_opens;
+        head_undecided[slice] = LAM_PAIR && queue_in_valid[slice] && ingress_opens;
       end else begin
-        head_half[slice]      = mark_half_q[slice][mark_read_q[slice]];
+        head_half[slice]      = LAM_PAIR && mark_half_q[slice][mark_read_q[slice]];
         head_err[slice]       = mark_err_q[slice][mark_read_q[slice]];
-        head_undecided[slice] = mark_undecided_q[slice][mark_read_q[slice]];
+        head_undecided[slice] = LAM_PAIR && mark_undecided_q[slice][mark_read_q[slice]];
       end
     end
 
@@ -580,18 +582,24 @@ module lam_hport
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        tag_busy_q[tag]   <= 1'b0;
-        tag_second_q[tag] <= 1'b0;
-      end else begin
-        if (tag_set || tag_clear) begin
-          tag_busy_q[tag] <= tag_set;
-        end
-        if (tag_set && ingress_closes && closing_match) begin
+        tag_busy_q[tag] <= 1'b0;
+      end else if (tag_set || tag_clear) begin
+        tag_busy_q[tag] <= tag_set;
+      end
+    end
+
+    if (LAM_PAIR) begin : gen_second
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tag_second_q[tag] <= 1'b0;
+        end else if (tag_set && ingress_closes && closing_match) begin
           tag_second_q[tag] <= 1'b1;
         end else if (tag_deliver) begin
           tag_second_q[tag] <= 1'b0;
         end
       end
+    end else begin : gen_no_second
+      assign tag_second_q[tag] = 1'b0;
     end
   end
 
