@@ -606,7 +606,10 @@ Host ports and slice arbiter
 
 ``formal/lam_hport_formal.sv`` instantiates two ``lam_hport`` and one
 ``lam_sarb``. Host 0's port is built with ``LAM_BI``, and its BI and BI_ACK
-inputs and its BI_UNRESP bit are free. The port takes its cap and reserve, and the arbiter its host
+inputs and its BI_UNRESP bit are free. The ports and the arbiter are built
+without ``LAM_PAIR``, so the pair checks, the pair marks and pair admission
+are not proved here. Their bound checkers run in simulation, in the
+engine's tests and in the host-port pair testbench (``make hport-pair-test``). The port takes its cap and reserve, and the arbiter its host
 count, request-buffer size and reserve, as parameters whose defaults are the
 package's 96, 8, eight hosts and 256 entries. The harness models each slice as
 a store of the requests granted to it and not yet answered, and counts the

@@ -1,4 +1,4 @@
-// Host port: ingress queues per slice, request-buffer counts, tags, and the response and BI merges.
+// Host port: ingress queues per slice with the pair checks, request-buffer counts, tags, and the response and BI merges.
 module lam_hport
   import lam_pkg::*;
   import lam_lcache_pkg::*;
