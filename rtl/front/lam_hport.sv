@@ -330,12 +330,15 @@ module lam_hport
       end
     end
 
-    // An entry that falls through shows the marks it is pushed with.
+    // An entry that falls through shows the marks it is pushed with. They
+    // are taken from the ingress register without its leave condition to
+    // keep the tag lookup off the arbiter's path, and matter only while the
+    // queue presents a head.
     always_comb begin
       if (queue_empty) begin
-        head_half[slice]      = LAM_PAIR && queue_in_valid[slice] && push_half;
-        head_err[slice]       = queue_in_valid[slice] && push_err;
-        head_undecided[slice] = LAM_PAIR && queue_in_valid[slice] && ingress_opens;
+        head_half[slice]      = LAM_PAIR && push_half;
+        head_err[slice]       = push_err;
+        head_undecided[slice] = LAM_PAIR && ingress_opens;
       end else begin
         head_half[slice]      = LAM_PAIR && mark_half_q[slice][mark_read_q[slice]];
         head_err[slice]       = mark_err_q[slice][mark_read_q[slice]];
