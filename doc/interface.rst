@@ -1709,37 +1709,44 @@ Slots and votes
 Each half takes its slice's lock on its line like a single request, and at
 its turn in the lock order a changing half sends its BIs and waits for them
 as a single changing operation does (see Back-invalidation), whatever the
-pair's outcome. Then each half votes:
+pair's outcome.
 
-- A READ half votes yes at its READ slot, which is its final slot and
-  answers it. It keeps its line locked until its pair is decided, and the
-  decision then hands the lock over without another slot.
-- A WRITE half whose line is cached votes yes at once. A WRITE half that
-  misses allocates a way as an atomic does and fills its line in a probe slot,
-  whatever its mask, and votes yes.
-- A fetching half reads its line in a probe slot, after a fold or a fill as
-  for any owner. It votes no if the line is poisoned (also by a double-bit ECC
-  error that the probe finds or by an error of its fill) or, for CAS, if the
-  compare fails, and yes otherwise. The probe writes nothing to the line but
-  the fill, a corrected single-bit ECC error and the poison of a double-bit
-  one.
-- A half with an intake error votes no with its status.
-- A WRITE or fetching half whose miss waits too long for a cache way (see
-  Cache replacement) votes no for a retry.
+A READ half is a READ of its line. Its slot is its final slot, it needs no
+vote and no decision, and it hands its lock over like a single READ. Both
+halves are granted in one cycle, so they stand at one point of the lock order
+in both slices, and a READ pair therefore sees both lines as they were at that
+point (see Pair order).
 
-A half that votes no is answered at once. Its final slot is the probe, or a
-slot that only answers, and it hands its lock over like a single request. A
-WRITE or fetching half that votes yes keeps its line locked until its final
-slot, which issues once its pair is decided. The pair is decided applied when
-both halves have voted yes, and not applied as soon as either votes no. The
-final slot applies the operation if the pair is applied and otherwise writes
-nothing, and it answers the host. A final slot after an applied decision
-always applies. If its line has become poisoned since the probe (by a
-double-bit ECC error), the line stays poisoned and the response has poison 1.
+A WRITE or fetching half issues two slots, a probe and a final slot. The
+probe reads the line, after a fold or a fill as for any owner, and votes:
 
-A half whose pair is decided not applied before it votes is not probed and
-waits for no cache way. At its turn in the lock order it issues a slot that
-writes nothing and answers it.
+- A WRITE half votes yes. A WRITE half that misses allocates a way as an
+  atomic does and fills its line in its probe, whatever its mask.
+- A fetching half votes no if the line is poisoned (also by a double-bit ECC
+  error that the probe finds) or, for CAS, if the compare fails, and yes
+  otherwise.
+- A WRITE or fetching half whose fill is answered SLVERR or DECERR votes no.
+- A WRITE or fetching half whose miss waits 64 cycles for a cache way (see
+  Cache replacement) gives up the wait and votes no for a retry in a probe
+  that reads nothing.
+
+The probe writes nothing to the line but the fill, a corrected single-bit
+ECC error and the poison of a double-bit one, and it clears no sticky flags.
+It is never the half's final slot, and the half keeps its line locked until
+its final slot.
+
+The pair is decided applied when both halves have voted yes, and not applied
+as soon as either votes no. A half that voted no issues its final slot at
+once. A half that voted yes issues it once its pair is decided. A half whose
+pair was decided before it voted is still probed (which may fill its line)
+and is then answered. A half with a decode or access error is answered by its
+intake error and counts as a no vote. The final slot applies the operation if
+the pair is applied and otherwise writes nothing but an ECC correction, and
+it answers the host. A final slot after an applied decision always applies.
+If its line has become poisoned since the probe (by a double-bit ECC error),
+the line stays poisoned and Dirty, the result is still written, and the
+response has poison 1. A CAS half then stores its new value whatever its
+compare and answers ``match`` 1.
 
 A half that has voted yes and waits for its decision withdraws while its
 slice holds its cache set (see Cache replacement), unless its pair has been
@@ -1756,9 +1763,10 @@ Outcomes
 
 A pair is applied if both halves vote yes. Each half is then answered as its
 single-line operation would be on its line (see Results), ``applied`` is 1
-and, for CAS, ``match`` is 1 in both responses. A READ or WRITE half whose own
-memory read fails has ``ST_MEM_ERR``, and its pair is still applied. A READ
-pair is therefore applied unless it has an intake error.
+and, for CAS, ``match`` is 1 in both responses. A READ half whose memory read
+fails has ``ST_MEM_ERR`` and poison 1, like a single READ, and its pair is
+still applied. A READ pair is therefore applied unless it has an intake
+error.
 
 A pair that is not applied changes neither line. Each half leaves its line's
 data, poison, state and sticky flags as they were, except for what its probe
@@ -1778,10 +1786,10 @@ answered by its own vote, and a half that voted yes by its partner's:
      - 0
    * - No, line poisoned at the probe
      - ``ST_OK``
-     - poison 1
+     - Old element, poison 1
    * - No, fill answered SLVERR or DECERR
      - ``ST_MEM_ERR``
-     - poison 1
+     - 0, poison 1
    * - No, CAS compare failed
      - ``ST_OK``
      - Old element, poison 0
@@ -1832,38 +1840,36 @@ Each half's slots carry ``pair`` 1 and the number of its pair entry in
 ``pair_entry``. The entry is taken at admission and is free again once both
 halves have issued their final slots, and every record of one use of an entry
 appears on the trace port before any record of its next use. A half has
-exactly one ``TR_OP`` record, at its final slot, and at most one
-``TR_PROBE`` record ahead of it, for a probe that votes yes. A probe that
-votes no is the half's final slot and emits its ``TR_OP`` record. Whether a
-probe is the final slot depends on timing, so a checker must not expect a
-``TR_PROBE`` record. Fold records ahead of a probe, writebacks and poison
-rewrites have ``pair`` 0. A message that fails the port's checks is not part
-of a pair, and its record has ``pair`` 0.
+exactly one ``TR_OP`` record, at its final slot. A WRITE or fetching half
+without an intake error has exactly one ``TR_PROBE`` record ahead of it, for
+its probe, whatever the probe voted. A READ half and a half with an intake
+error have no ``TR_PROBE`` record. Fold records ahead of a probe, writebacks
+and poison rewrites have ``pair`` 0. A message that fails the port's checks
+is not part of a pair, and its record has ``pair`` 0.
 
 A checker replays a pair as follows:
 
 - It joins the two ``TR_OP`` records by ``pair_entry``, host and tag.
 - It replays each line in its slice's order and computes each half's vote
-  from the value of its line at the half's first record, ``TR_PROBE`` if it
-  has one and else ``TR_OP``. No record of another request's slot on the line
-  lies between a half's ``TR_PROBE`` and ``TR_OP`` records.
+  from the value of its line at the half's ``TR_PROBE`` record. No record of
+  another request's slot on the line lies between a half's ``TR_PROBE`` and
+  ``TR_OP`` records.
 - It holds the replay of each line at a half's ``TR_OP`` record until the
   other half's record has appeared, then expects ``applied`` 1 in both
   records if both votes are yes, applies both halves if so, and checks both
   responses by the table above.
-- A half's memory read is at its ``TR_PROBE`` record when it has one, and its
-  ``TR_OP`` record repeats that record's miss bit. A WRITE half never writes
-  memory directly.
+- A half's memory read is at its ``TR_PROBE`` record, and a WRITE half never
+  writes memory directly.
 
 Latency
 ~~~~~~~
 
 On an idle engine, with both lines cached, plain and without holders, a pair
 whose second half is accepted in cycle a has both responses valid by cycle
-a + 17 for READ, a + 21 for WRITE and a + 29 for the fetching operations and
-CAS. These are rules for the RTL, not measured figures. A WRITE or fetching
-half that votes yes holds its line until its final slot, so the next request
-to that line waits at least until the pair is decided.
+a + 17 for READ and by a + 29 for WRITE, the fetching operations and CAS.
+These are rules for the RTL. A WRITE or fetching half holds its line until
+its final slot, so the next request to that line waits at least until the
+pair is decided.
 
 Reset
 ~~~~~
@@ -2395,12 +2401,12 @@ Each slice emits one record per data-pipeline slot, at most one per cycle.
      - host, tag and line of the READ, miss 1, poison 1. op, etype, seq,
        status and flags are zero
    * - ``TR_PROBE`` (5)
-     - A probe of a half of a pair that votes yes, and the fill of a WRITE
-       half that misses
+     - The probe of a WRITE or fetching half of a pair, whatever it votes
      - host, tag, op, etype, line, seq, pair and pair_entry of the half.
        miss 1 if the probe is the line's fill, and status ``ST_MEM_ERR`` if
        that fill was answered with an error, else ``ST_OK``. poison is the
-       line's after the probe. grant, flags and applied are zero
+       line's after the probe. grant, flags and applied are zero. A probe
+       that gave up its way wait has miss 0 and status ``ST_RETRY``
 
 A clean victim is dropped without a record. A request's ``TR_OP`` record
 appears on the trace port no later than the cycle in which its response is
