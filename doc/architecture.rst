@@ -1237,14 +1237,11 @@ registers read 0.
 Two-line atomics
 ----------------
 
-This section is the design for the RTL to come. None of it is built in
-release 1.1, and none of its tests or model runs has been made.
-
 A two-line operation (a pair) applies one operation to both lines of an
 aligned 128-byte block. The slice bit is PA[6], so the two lines always sit
 in different slices, and they share PA[40:7], so they have the same lock
 rows, cache set and filter set in both slices. Each half is a request of its
-own slice with its own request-buffer entry, lock entry and response. A new
+own slice with its own request-buffer entry, lock entry and response. A
 top-level unit, lam_pair, joins the two halves. Each slice sends it each
 half's vote, and it returns the decision. The build option is LAM_PAIR.
 
@@ -1254,77 +1251,75 @@ half's vote, and it returns the decision. The build option is LAM_PAIR.
    lam_sarb ── both heads, both slices' holds ──> one grant in each slice
                                                   + pair entry from lam_pair
    slice: lock ──> BI wait ──> probe slot D0..D7 ──> vote ──> lam_pair
-   lam_pair: votes ──> decision ──> parked owner in lam_lock ──> final slot
+   lam_pair: votes ──> decision ──> park unit ──> ready FIFO ──> final slot
 
 Units
 ~~~~~
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 86
+   :widths: 16 84
 
    * - Unit
      - Contents
    * - lam_hport
-     - An open-pair register (the first half's tag, opcode, element type,
-       PA[51:7] and queue place), the per-half request checks, and a
-       pair mark and an error mark in each queue entry. A second bit per tag
-       counts the two responses of a pair
+     - The open-pair check of the first half against the message behind it,
+       the per-half request checks, a pair mark and an error mark in each
+       queue entry, and a second bit per tag that counts the two responses
+       of a pair
    * - lam_sarb
      - The pair request of each host, a round-robin arbiter over the pair
        requests, the turn flop, and the grant of both slices in a pair cycle
    * - lam_pair
      - 32 pair entries in flops, each with a valid bit, the two votes, the
-       decision and the two final-slot flags, the free vector, and one
-       decision port per slice
-   * - lam_lock
-     - A pair wait beside the BI wait, the map of pair entries to lock
-       entries, and the withdrawal of parked halves whose set is held
+       decision and the two final flags, the free vector, and one decision
+       port per slice
+   * - lam_pair_park
+     - Per slice, the owner of every half that has probed, the queue of
+       owners due for their final slots, the vote and decision ports, and
+       the withdrawal of parked halves whose set is held
+   * - lam_intake, lam_rbuf
+     - The pair control of each request-buffer entry (pair, entry, decided,
+       applied and the not-applied outcome)
    * - lam_lcache
-     - Slot kinds SLOT_PROBE and SLOT_ANSWER, the vote at D7, the final slot
-       that obeys the decision, allocation for WRITE halves, and the way wait
-       that ends in a retry vote
-   * - lam_rbuf, lam_resp
-     - The pair flag, half bit and pair entry in the request's control
-       flops, and the ``pair``, ``half`` and ``applied`` fields of the
-       response
-   * - lam_csr
-     - BUILD bit 5, four counters per slice and the trace's pair fields
+     - The probe and answer forms of a slot, the vote at D7, the final slot
+       that obeys the decision, allocation for WRITE halves, and the way
+       wait that ends in a retry vote
+   * - lam_resp, lam_csr
+     - The ``pair``, ``half`` and ``applied`` fields of the response, BUILD
+       bit 5, four counters per slice and the trace's pair fields
 
 The request grows by one bit to 646, the response by three to 534 and the
-trace record by seven to 91. The new fields are the most significant ones, so
-every existing field keeps its bits. The port queues gain the bit and the two
-marks per entry. The request payload RAM does not change, because the pair
-fields of a taken-in half live in the request buffer's control flops.
+trace record by seven to 91. The new fields are the most significant ones,
+so every existing field keeps its bits.
 
 Port check
 ~~~~~~~~~~
 
 A message with ``pair`` set and PA[6] = 0 opens a pair. It moves on to queue
-0 like any request, and the port loads the open-pair register with its fields
-and its place in the queue. The next message is checked in the ingress
-register against that register in one cycle. The per-half request checks
-(opcode and element type, alignment, poison) are the same decode as Intake 2,
-so we move it into a lam_pkg function that both use.
+0 like any request, and the port loads the open-pair register with its
+fields and its place in the queue. The next message is checked in the
+ingress register against that register in one cycle. The per-half request
+checks (opcode and element type, alignment, poison) use the same decode as
+intake.
 
 The first half enters queue 0 with the pair mark, and a matching second half
 enters queue 1 with it. Otherwise the port sets the error mark on the first
 half's entry, which is the last one written into queue 0 and may already be
-its head, and on the second message. The error mark travels in
-lam_slice_req_t, and Intake 2 answers a marked request with
-``ST_REQUEST_ERR`` as an intake error. Without LAM_PAIR the port only sets
-the error mark on every message with ``pair`` set.
+its head, and on the second message. The error mark travels as
+``pair_err`` in lam_slice_req_t, and intake answers a marked request with
+``ST_REQUEST_ERR`` as an intake error. Without LAM_PAIR the port sets the
+error mark on every message with ``pair`` set.
 
 A queue head with the pair mark is not offered to the slice's single
-arbiter. It waits until its partner is at the head of the other queue, or
-until it gets the error mark and is granted as a single request. The tag
-check lets a matching second half pass, and the port's tag vector keeps the
-tag outstanding until the pair's second response.
+arbiter. It waits until its partner is at the head of the other queue. The
+port's tag vector keeps the tag outstanding until the pair's second
+response.
 
 Admission
 ~~~~~~~~~
 
-lam_sarb computes, per host, a pair request when both queue heads carry the
+lam_sarb forms, per host, a pair request when both queue heads carry the
 pair mark, and ANDs it with the eligibility of each head in its own slice,
 the take condition of both slices and lam_pair's free-entry flag. The pair
 arbiter is a lam_rr_arb over these eight bits with its own pointer. One flop
@@ -1333,19 +1328,11 @@ some pair is grantable, unless that flop is set and some single head is
 eligible in either slice. In a pair cycle both slices load their Arbitrate
 registers with the two halves and the entry that lam_pair offered, and the
 single arbiters' grant enables are held low, so their pointers do not move.
-The specification gives the bounds on both waits that follow from these
-turns.
-
-The pair path adds the cross-slice AND, an 8-input OR and a 2:1 select in
-front of the grant, about four gate levels on the Arbitrate path. If that
-does not fit in 3.0 ns, the pair request can be formed from the queue flops
-one cycle ahead and checked once more in the grant cycle, which costs a cycle
-of admission latency but no cycle of the single hit path.
 
 lam_pair offers its lowest free entry from a registered free vector, so the
-offer does not depend on the grant. An admission takes the entry in the grant
-cycle, and the entry frees in the cycle after both halves report their final
-slots.
+offer does not depend on the grant. An admission takes the entry in the
+grant cycle, and the entry frees in the cycle after both halves report their
+final slots.
 
 The holds apply to the pair as a whole, because the pair's eligibility is
 the AND of both halves'. The pending-extent hold therefore stops a pair
@@ -1356,173 +1343,170 @@ snapshots, and intake never holds an admitted half for the update.
 
 Intake is in order in each slice and the halves are granted in one cycle, so
 every half reaches its line's waiter list in grant order, and two pairs on
-one block are ordered the same way in both slices. A slice can take in its
-half some cycles after the other slice, while its intake waits for a lock
-entry. That wait cannot close a cycle through the other slice. A request X
-that waits at intake in slice 1 for a candidate held by a half of pair Q was
-granted after Q. For Q's other half to wait behind a request Y at slice 0's
-intake, Y was granted before Q, and for Y to wait on a half of pair R whose
-partner is behind X, R was granted before Y and after X. That gives X after
-Q after Y after R after X, which cannot be. Parked halves wait only for
-their partners' votes, and two pairs on one block hold the two lines in the
-same order, so parked halves cannot wait on each other in a cycle either.
-A parked half's request-buffer entry and pair entry were taken together with
-its partner's at admission. The last resource that it holds is its cache
-way, which the way wait and the withdrawal below release.
+one block are ordered the same way in both slices. The grant order is
+therefore one order of every request and pair that both lines' lock orders
+follow, and a READ pair reads both lines at its point in it without holding
+either lock past its read.
 
-Votes and the decision
-~~~~~~~~~~~~~~~~~~~~~~
+A slice can take in its half some cycles after the other slice, while its
+intake waits for a lock entry. That wait cannot close a cycle through the
+other slice. A request X that waits at intake in slice 1 for a candidate held
+by a half of pair Q was granted after Q. For Q's other half to wait behind a
+request Y at slice 0's intake, Y was granted before Q, and for Y to wait on a
+half of pair R whose partner is behind X, R was granted before Y and after X.
+That gives X after Q after Y after R after X, which cannot be. Parked halves
+wait only for their partners' votes, and two pairs on one block hold the two
+lines in the same order, so parked halves cannot wait on each other in a
+cycle either. The last resource that a parked half holds is its cache way,
+which the way wait and the withdrawal below release.
 
-Each half votes once. A vote is yes, or no with one of three reason
-classes (retry, compare, and other for poison, a fill error or an intake
-error). The slice merges its
-vote sources into one registered port to lam_pair, with the D7 stage first,
-then lam_lock, then the miss queue. The latter two hold their vote in flops
-and try again in the next cycle when they lose.
+Probe, vote and decision
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-- D7 of a probe slot votes for a fetching half, and for a WRITE half that
-  filled its line. D7 of an intake-error slot votes no, class other.
-- lam_lock votes yes for a WRITE half whose line is cached, when it routes
-  the owner after any BI wait. A READ half votes yes from its own slot's D7.
-- The miss queue votes retry for a half whose way wait has ended.
-- lam_lock sends a withdrawal (a retry vote of a yes voter) for a parked half
-  whose cache set is held.
+A READ half is a READ. Its slot carries the pair flag and entry to the trace
+and the response, and it reports its final slot to lam_pair, which frees the
+entry once both halves have reported.
 
-lam_pair decides a pair applied when both votes are yes, and not applied at
-the first no vote, keeping its class. A withdrawal counts only while the
-pair is undecided. For each half that voted yes, lam_pair sends its slice the
-decision (applied, and the partner's class) once the pair is decided. A yes
-vote that arrives after the decision gets it at once. Each slice takes one
-decision per cycle, chosen by round robin over the entries with a decision to
-send, on a registered port.
+A WRITE or fetching half has ``pair`` set in its request kind and issues two
+slots. Its first slot at its turn is a probe, which is an ordinary slot of
+the operation with its result write, its completion and its lock handoff
+suppressed. The half therefore stays the owner of its lock entry, and its
+cache way stays pinned, with no change to the lock table. The issue unit
+records the owner (lock, request-buffer entry, kind and cache entry) in the
+slice's park unit under the pair entry.
 
-A half that votes no needs no decision. Its response depends only on its own
-vote, and the yes voter's response only on its partner's class, so the
-responses do not depend on which vote came first.
+The probe votes at D7:
 
-Parked owners
-~~~~~~~~~~~~~
+- A fetching half votes no if the line is poisoned, also by a double-bit
+  error that the probe finds, and for CAS if the compare fails.
+- A WRITE or fetching half votes no if its fill failed.
+- A half whose way wait ended (below) votes no for a retry, from a probe
+  that reads nothing.
+- Otherwise the half votes yes.
 
-A WRITE or fetching half that votes yes parks in its lock entry, which keeps
-it as the entry's next owner, marks the entry parked and sets its pair wait,
-as for the BI wait. Its cache way stays pinned because the line stays
-locked. Each slice keeps a 32-entry map from pair entry to lock entry,
-written when a half parks. A decision looks up the lock entry and ends the
-pair wait, and the entry goes back through the release queue to the ready
-FIFO for the final slot. A READ half issues its READ slot as its final slot
-and then parks in the same way, and its decision frees the lock without
-another slot.
+The park unit sends each vote to lam_pair on a registered port. A no vote
+also queues the owner for its final slot at once, with its own outcome. A
+yes vote parks the owner until lam_pair returns the decision. lam_pair
+decides a pair applied when both votes are yes and not applied at the first
+no vote, keeping its class (retry, compare or other). It sends a decision
+only to a half that voted yes, once the pair is decided, one per slice per
+cycle by round robin. A half that votes no needs no decision, because its
+response depends only on its own vote, and the yes voter's response only on
+its partner's class.
 
-While lam_lcache holds a cache set (a single miss has waited 64 cycles for a
-way), lam_lock compares the cache set that the pair map keeps for each
-parked half with the hold vector, and sends one withdrawal per cycle by
-round robin. The withdrawn half gets a not-applied decision of class
-retry, takes an answer slot and unpins its way, so the miss behind the hold
-finds it. Without the withdrawal a single miss could wait for good on ways
-pinned by parked halves whose partners wait behind other single misses in
-the other slice (case R21 of the design review).
+The park unit pushes queued owners into the ready FIFO, one per cycle on a
+port of their own, and writes the decision into the request buffer's pair
+control in the same cycle. When the owner reaches D0 again, the issue unit
+finds the half decided and issues its final slot, which hands the lock over
+as any final slot does.
 
-Probe and final slots
-~~~~~~~~~~~~~~~~~~~~~
+An admitted half with a decode or access error is answered by its error
+slot, which is its final slot and casts a no vote (class other), so a
+partner can never wait for ever.
 
-SLOT_PROBE is a normal slot of the half's operation with its writes
-suppressed. It reads the cache RAM at D1, corrects at D2 and runs the ALU,
-so the CAS match is ready at the end of D6. At D7 it writes only the fill
-(when the probe is a read return slot), the corrected line after a
-single-bit ECC error, or the poison and Dirty state after a double-bit error,
-and it sends the vote. A probe counts as a single-stage producer for spacing.
-A fold ahead of the probe, and the fill, are made as for any owner.
+Final slots
+~~~~~~~~~~~
 
-- A probe that votes yes emits ``TR_PROBE`` and makes no completion.
-- A probe that votes no is the half's final slot. It writes the completion
-  and emits ``TR_OP`` at D7, and its lock is handed over from D7 through the
-  release queue, as a WRITE miss hands it over at its write response.
-- A probe that issues after its pair has been decided not applied is a final
-  slot from D0, and it hands the lock over at D0 like any final slot.
+After an applied decision the final slot is the normal slot of the
+operation, and it always applies. If D2 finds a double-bit error, or the line
+is poisoned, the slot still writes its result, the line stays poisoned and
+Dirty, and the response has poison 1. A CAS stores its new value whatever
+the compare and answers ``match`` 1. That differs from a single operation on
+a poisoned line, which makes no update, and it keeps the halves of an
+applied pair from differing.
 
-The final slot after an applied decision is the normal slot of the
-operation, and it always applies. If D2 finds a double-bit error, the slot
-still writes its result, the line stays poisoned and Dirty, and the response
-has poison 1. That differs from a single operation on a poisoned line, which
-makes no update, and it keeps the halves of an applied pair from differing.
-After a not-applied decision the final slot is a SLOT_ANSWER that reads the
-line for the old element and poison, writes only an ECC correction, and
-answers with the status that the partner's class gives.
+After a not-applied decision the final slot is an answer, a slot of the
+operation that reads the line for the old element and poison, writes only
+an ECC correction, keeps the sticky flags, and answers with the status that
+its outcome gives. A half whose way wait ended has no line, so its answer
+reads nothing, like SLOT_DROP, and answers ``ST_RETRY``.
 
-A half whose way wait ended has no line, so its SLOT_ANSWER reads nothing,
-like SLOT_DROP, and answers ``ST_RETRY``.
+A probe writes only the fill (when the probe is a read return), the
+corrected line after a single-bit ECC error, or the poison and Dirty state
+after a double-bit error. It clears no sticky flags and counts as a
+single-stage producer for spacing. A fold ahead of the probe, and the fill,
+are made as for any owner.
 
 WRITE halves and the way wait
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A WRITE half that misses goes to the miss queue like an atomic and allocates
-a way. Its read return slot is a probe that installs the line and votes yes,
-and its final slot is a WRITE hit. A memory write error of the line then
-reaches the writeback path (reissue with poison, and the ``ST_MEM_ERR`` of a
-FLUSH that waits for it) instead of failing one line of the pair as a
-request write. A WRITE half reads the line even with a full mask, to keep one
-path.
+a way. Its read return slot is its probe, which installs the line, and its
+final slot is a WRITE hit. A memory write error of the line then reaches the
+writeback path (reissue with poison, and the ``ST_MEM_ERR`` of a FLUSH that
+waits for it) instead of failing one line of the pair as a request write. A
+WRITE half reads the line even with a full mask, to keep one path.
 
 Parked halves keep their ways pinned, so halves of pairs in one cache set can
 each wait for a way that a parked half of another pair holds, crosswise in
-the two slices. lam_lcache_miss already counts the wait of each miss for the
-set hold. For a half, the end of the count (64 cycles) removes the owner from
-the miss queue and sends a retry vote instead of raising the hold. The pair
-then fails with no change, and its parked partner's final slot releases its
-lock and way (case R16).
+the two slices. lam_lcache_miss counts the wait of each miss for the set
+hold. For a half, the end of the count (64 cycles) removes the owner from
+the miss queue and sends it to the ready FIFO with no line, instead of
+raising the hold. Its probe then votes for a retry, the pair fails with no
+change, and its parked partner's final slot releases its lock and way (case
+R16). A half whose pair was decided before its probe still probes, because
+its way wait already bounds how long it can hold the miss queue.
+
+While a single miss holds a cache set, the park unit compares the cache set
+of each parked half whose pair is undecided with the hold vector, and sends
+one withdrawal per cycle, in cycles without a D7 vote. lam_pair turns a
+withdrawal of an undecided pair into a not-applied decision of class retry
+for every half that voted yes. The withdrawn half then takes its answer slot
+and unpins its way, so the miss behind the hold finds it. Without the
+withdrawal a single miss could wait for good on ways pinned by parked halves
+whose partners wait behind other single misses in the other slice (case R21
+of the design review).
 
 Responses, trace and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each response comes from its own slice's request-buffer entry and completion
 list, so the host port needs no join buffer and no completion list waits for
-the other slice. lam_resp takes ``pair``, ``half`` and ``applied`` from the
-entry's control flops and the decision.
+the other slice. The request payload carries the message's ``pair`` bit, so
+every response echoes it, and ``half`` is PA[6] of the line.
 
 Each slot of a half carries the pair flag and the pair entry to D7, so the
 trace record has them and the reference model can apply both halves of a
-pair at one point. ``TR_PROBE`` is record kind 5.
+pair at one point. ``TR_PROBE`` is record kind 5 and is emitted by every
+probe.
 
 The four counters (``pair_admitted``, ``pair_applied``, ``pair_failed`` and
-``pair_retry``) are appended to lam_slice_evt_t. lam_csr now leaves out the
-BI counters by counting events from the end of the vector, and with the pair
-events after them this becomes a mask of the events that the build has.
+``pair_retry``) are appended to lam_slice_evt_t. lam_csr keeps a mask of the
+events that the build has, so the BI and pair counters of a build without
+their option read as zero.
 
 Latency budget
 ~~~~~~~~~~~~~~
 
 A pair hit goes through the single hit path. The first half waits at its
 queue head, so admission is in the Arbitrate cycle of the second half. With
-the second half accepted in cycle a:
+the second half accepted in cycle a, a READ pair's slots are at D0 in cycle
+a + 5 and its responses are valid in cycles a + 15 and a + 16. A WRITE or
+fetching half probes from D0 in cycle a + 5 and votes at D7 in cycle a + 12.
+The vote port, lam_pair and the decision port add a register each, the park
+unit pushes the owner into the ready FIFO, and the final slot then takes the
+hit path again. The specification's rules (a + 17 for READ and a + 29 for the
+others) leave a cycle or two above this path.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 26 26 26
+Changes from the first plan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-   * - Step
-     - READ
-     - WRITE
-     - Fetching
-   * - Vote
-     - Its slot's D7, a + 12
-     - Intake 3, a + 4
-     - Probe D7, a + 12
-   * - Decision at the slice
-     - Not needed
-     - a + 6
-     - a + 14
-   * - Final slot D0
-     - a + 5
-     - a + 8
-     - a + 16
-   * - Responses valid
-     - a + 15, a + 16
-     - a + 18, a + 19
-     - a + 26, a + 27
+The first plan of this feature kept a parked owner in the lock table and let
+a probe that votes no be the half's final slot. We built a simpler form:
 
-The specification's rules allow one cycle more than this budget for a pair
-grant formed a cycle ahead (see Open points) and, for WRITE and fetching
-pairs, one more on the path of the vote and the decision.
+- A READ half does not keep its lock until the decision. Grant order already
+  places a READ pair at one point of both lines' lock orders, and the pair
+  model checks that such a READ pair is never torn.
+- A probe is never a final slot. A half that votes no issues an answer slot
+  straight after its probe, which costs one slot on the failure path and
+  removes a second lock handoff point from D7.
+- A half keeps its lock by not issuing a final slot, so the lock table has no
+  pair wait and no map of pair entries. The park unit in each slice holds the
+  owner instead.
+- A half whose pair was decided before its probe still probes. Its way wait
+  bounds the time it can spend in the miss queue.
+- A WRITE half whose fill fails votes no, so a WRITE pair never writes a line
+  whose old value was lost.
 
 Verification
 ~~~~~~~~~~~~
@@ -1603,6 +1587,10 @@ configuration per build.
      - 256 entries per slice, or 64 for the layout run of one slice
    * - LAM_SFILT_SETS
      - 512 filter sets per slice, or 64 for the layout run of one slice
+   * - LAM_PAIR
+     - Two-line operations: the port's pair checks, the pair admission,
+       lam_pair and the park units. Without it every message with ``pair``
+       set is a request error
 
 An operation that the build leaves out gets a request error at intake. The
 default build has all five options on and the minimal build has them all off.
