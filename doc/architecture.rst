@@ -1593,7 +1593,7 @@ configuration per build.
        set is a request error
 
 An operation that the build leaves out gets a request error at intake. The
-default build has all five options on and the minimal build has them all off.
+default build has every option on and the minimal build has them all off.
 The accuracy target applies where LAM_COMBINE is on.
 
 Decisions
