@@ -1825,11 +1825,15 @@ granted in one cycle, so a pair takes its place in the lock orders of both
 lines at once. Two pairs on one block have their ``TR_OP`` records in the
 same order in both slices. More generally, the two slices' ``TR_OP`` records,
 with the two records of each pair taken as one step, can be merged into one
-order that keeps the order of each slice and puts a request or pair whose
+order that keeps the order of the records of each line and puts a request or
+pair whose
 response (for a pair, both responses) was transferred before another was
 accepted (for a pair, its first half) ahead of that other one. Every access
 therefore sees both lines of a pair as before it or both as after it, and a
-READ pair returns both lines as they were at one point of that order.
+READ pair returns both lines as they were at one point of that order. The
+order of one slice's records of different lines need not be kept: a half
+that gives up its way wait, or has an intake error, can issue its final slot
+ahead of the final slot of an earlier pair on another line of its slice.
 
 Pairs are non-posted, so a FLUSH does not wait for them (see Ordering).
 
