@@ -67,7 +67,7 @@ $(BUILD_DIR)/lam_bi-2x2.m: lam_bi.m | $(BUILD_DIR)
 # Larger sizes of the pair model, without injected errors or an extent update.
 # The four-request run has only single ATOMICs and CAS pairs that match.
 PAIR_QUIET := -e 's/^  ECCS: 1;/  ECCS: 0;/' -e 's/^  HALFERRS: 1;/  HALFERRS: 0;/' \
-              -e 's/^  UPDATES: 1;/  UPDATES: 0;/'
+              -e 's/^  FILLERRS: 1;/  FILLERRS: 0;/' -e 's/^  UPDATES: 1;/  UPDATES: 0;/'
 
 $(BUILD_DIR)/lam_pair-3.m: lam_pair.m | $(BUILD_DIR)
 	sed $(PAIR_QUIET) -e 's/^  REQS: 1;/  REQS: 2;/' $< > $@

@@ -6,6 +6,7 @@ const
   REQS1: 1;           -- requests host 1 sends in a run
   ECCS: 1;            -- double-bit ECC errors in a run
   HALFERRS: 1;        -- intake errors on a single half of a pair in a run
+  FILLERRS: 1;        -- fills of pair halves answered with an error in a run
   UPDATES: 1;         -- extent updates in a run
   MIX: true;          -- false leaves only single ATOMICs and CAS pairs that match
 
@@ -41,8 +42,8 @@ type
   Half: record
     st: HalfState;
     extent: boolean;      -- extent copy seen at intake, until the partner's
-    seen: Data;           -- probe or read
-    told: boolean;        -- decision reached the half before it voted
+    read: boolean;        -- value returned to the host, READ and CAS only
+    seen: Data;
     applied: boolean;
   end;
 
@@ -58,6 +59,7 @@ type
     yes: boolean;
     before: array [Slice] of Version;   -- line versions at the decision
     stamp: Version;                     -- version a changing pair writes
+    crossing: Version;                  -- pair decided between the two reads, 0 if none
   end;
 
   LockEntry: record
@@ -90,6 +92,7 @@ var
   updates: 0..UPDATES;
   eccs: 0..ECCS;
   halfErrors: 0..HALFERRS;
+  fillErrors: 0..FILLERRS;
 
 -- HELPERS
 
@@ -160,17 +163,6 @@ begin
   return st = H_NEEDWAY | st = H_READY | st = H_PARKED | st = H_FINAL;
 end;
 
--- The way is pinned by a half that has voted and waits for its decision.
-function PinnedByParked(s: Slice): boolean;
-var o: Rid;
-begin
-  if !Pinned(s) then
-    return false;
-  end;
-  o := lock[s][way[s].tag].owner;
-  return req[o].pair & req[o].half[s].st = H_PARKED & !req[o].decided;
-end;
-
 -- The host port keeps one queue per slice, in the host's order.
 function AtHead(r: Rid; s: Slice): boolean;
 begin
@@ -178,15 +170,13 @@ begin
     !(o < r & HostOf(o) = HostOf(r) & Has(o, s) & req[o].half[s].st = H_QUEUED) end;
 end;
 
--- Admitted and without its trace record yet. A READ half's read is its
--- final slot, so a parked READ half is out of the set.
+-- Admitted and without its trace record yet, which a half has at its
+-- final slot
 function Draining(r: Rid; s: Slice): boolean;
 begin
   switch req[r].half[s].st
-  case H_INTAKE, H_WAITER, H_NEEDWAY, H_READY, H_FINAL:
+  case H_INTAKE, H_WAITER, H_NEEDWAY, H_READY, H_PARKED, H_FINAL:
     return true;
-  case H_PARKED:
-    return req[r].op != OP_READ;
   else
     return false;
   end;
@@ -275,25 +265,34 @@ begin
   end;
 end;
 
--- A READ pair must not see one line of a pair changed and the other not.
-procedure CheckPairRead(r: Rid);
+-- A READ or CAS pair returns a value from each line. Singles on different
+-- lines commute, so the two values stand at one point of the sequential
+-- order unless a changing pair on the block was decided between the reads.
+procedure NoteRead(r: Rid; s: Slice; d: Data);
 begin
   alias q: req[r] do
-    for s: Slice do
-      CheckSeen(s, q.block, q.half[s].seen);
-    end;
-    for o: Rid do
-      if o != r & req[o].sent & req[o].pair & !Finished(o) & req[o].block = q.block
-         & req[o].decided & req[o].yes & Changes(req[o].op) then
-        for s: Slice do
-          for t: Slice do
-            if !q.half[s].seen.poison & !q.half[t].seen.poison then
-              assert (q.half[s].seen.ver >= req[o].stamp) = (q.half[t].seen.ver >= req[o].stamp)
-                "READ pair saw one line of a pair changed and the other not";
-            end;
-          end;
+    q.half[s].seen := d;
+    q.half[s].read := true;
+    for t: Slice do
+      if t != s & q.half[t].read & q.crossing != 0 then
+        if !d.poison & !q.half[t].seen.poison then
+          assert (d.ver >= q.crossing) = (q.half[t].seen.ver >= q.crossing)
+            "pair read one line before a pair and the other after it";
         end;
       end;
+    end;
+  end;
+end;
+
+-- Marks the pairs on the block that have read one line and not the other.
+procedure NoteCrossing(r: Rid);
+begin
+  for o: Rid do
+    if o != r & req[o].sent & req[o].pair & !Finished(o) & req[o].block = req[r].block
+       & req[o].crossing = 0
+       & (exists t: Slice do req[o].half[t].read end)
+       & !(forall t: Slice do req[o].half[t].read end) then
+      req[o].crossing := req[r].stamp;
     end;
   end;
 end;
@@ -309,35 +308,16 @@ end;
 
 -- LAM_PAIR
 
--- A half told before it has voted skips its probe. Its final slot writes
--- nothing and needs no way.
+-- A half that has not voted yet is still probed and then answered.
 procedure Tell(r: Rid; s: Slice);
 begin
   alias h: req[r].half[s] do
     switch h.st
-    case H_DONE:
-    case H_PARKED, H_NEEDWAY, H_READY:
+    case H_PARKED:
       h.st := H_FINAL;
-    case H_INTAKE, H_WAITER:
-      h.told := true;
+    case H_INTAKE, H_WAITER, H_NEEDWAY, H_READY, H_FINAL, H_DONE:
     else
       error "decision for a half in an unexpected state";
-    end;
-  end;
-end;
-
--- While a set is held, lam_pair decides no, with the retry status, every
--- pair on the set that has no decision yet. No pair is admitted to a held set.
-procedure FailPairs();
-begin
-  for r: Rid do
-    if req[r].sent & req[r].pair & !Finished(r) & !Waiting(r)
-       & !req[r].decided then
-      req[r].yes := false;
-      req[r].decided := true;
-      for s: Slice do
-        Tell(r, s);
-      end;
     end;
   end;
 end;
@@ -345,32 +325,27 @@ end;
 procedure Decide(r: Rid);
 begin
   alias q: req[r] do
+    assert q.op != OP_READ "decision for a READ pair";
     q.decided := true;
     q.yes := forall s: Slice do q.vote[s] = V_YES end;
     if q.yes then
       for s: Slice do
         q.before[s] := ref[s][q.block].ver;
       end;
-      switch q.op
-      case OP_READ:
-        CheckPairRead(r);
-      case OP_CAS:
+      if q.op = OP_CAS then
         for s: Slice do
           CheckSeen(s, q.block, q.half[s].seen);
         end;
-        q.stamp := nextVersion;
-        nextVersion := nextVersion + 1;
-        for s: Slice do
-          ref[s][q.block].ver := q.stamp;
-        end;
-      case OP_WRITE:
-        q.stamp := nextVersion;
-        nextVersion := nextVersion + 1;
-        for s: Slice do
-          ref[s][q.block].ver := q.stamp;
+      end;
+      q.stamp := nextVersion;
+      nextVersion := nextVersion + 1;
+      for s: Slice do
+        ref[s][q.block].ver := q.stamp;
+        if q.op = OP_WRITE then
           ref[s][q.block].poison := false;
         end;
       end;
+      NoteCrossing(r);
     end;
     for s: Slice do
       Tell(r, s);
@@ -390,27 +365,31 @@ begin
     else
       q.vote[s] := V_NO;
     end;
-    if forall t: Slice do q.vote[t] != V_NONE end then
+    if !yes | forall t: Slice do q.vote[t] != V_NONE end then
       Decide(r);
     end;
   end;
 end;
 
--- A new owner looks up its line. A WRITE half votes once it has its way.
-procedure StartOwner(r: Rid; s: Slice);
-var b: Block;
+-- The probe is never the final slot. Only a yes vote on an undecided pair
+-- waits for the decision.
+procedure Probe(r: Rid; s: Slice; yes: boolean);
 begin
   alias q: req[r] do
-    b := q.block;
-    if q.pair & q.half[s].told then
+    if yes & !q.decided then
+      q.half[s].st := H_PARKED;
+    else
       q.half[s].st := H_FINAL;
-    elsif q.op = OP_READ | Cached(s, b) then
-      if q.pair & q.op = OP_WRITE then
-        q.half[s].st := H_PARKED;
-        Cast(r, s, true);
-      else
-        q.half[s].st := H_READY;
-      end;
+    end;
+    Cast(r, s, yes);
+  end;
+end;
+
+procedure StartOwner(r: Rid; s: Slice);
+begin
+  alias q: req[r] do
+    if q.op = OP_READ | Cached(s, q.block) then
+      q.half[s].st := H_READY;
     else
       q.half[s].st := H_NEEDWAY;
     end;
@@ -424,7 +403,6 @@ begin
   b := req[r].block;
   assert lock[s][b].valid & lock[s][b].owner = r "release by a request that is not owner";
   req[r].half[s].st := H_DONE;
-  undefine req[r].half[s].seen;
   if lock[s][b].count > 0 then
     n := lock[s][b].waiters[0];
     for i: Rid do
@@ -458,18 +436,22 @@ begin
       undefine q.yes;
       undefine q.before;
       undefine q.stamp;
+      undefine q.crossing;
     end;
   end;
 end;
 
--- Both halves are done, so the pair's lam_pair entry is freed.
+-- Both halves are done, so the pair's lam_pair entry is freed. A READ pair
+-- has no decision.
 procedure PairDone(r: Rid);
 begin
   alias q: req[r] do
     if forall s: Slice do q.half[s].st = H_DONE end then
-      assert q.decided "pair finished without a decision";
+      if q.op != OP_READ then
+        assert q.decided "pair finished without a decision";
+      end;
       for s: Slice do
-        assert q.half[s].applied = (q.yes & Changes(q.op))
+        assert q.half[s].applied = (q.op != OP_READ & q.yes & Changes(q.op))
           "pair changed one line and not the other";
       end;
       Retire(r);
@@ -511,6 +493,7 @@ begin
   updates := 0;
   eccs := 0;
   halfErrors := 0;
+  fillErrors := 0;
 end;
 
 -- HOSTS
@@ -541,11 +524,12 @@ ruleset h: Host; c: Choice; b: Block; s: Slice do
       if q.pair then
         for t: Slice do
           q.half[t].st := H_QUEUED;
-          q.half[t].told := false;
+          q.half[t].read := false;
           q.half[t].applied := false;
           q.vote[t] := V_NONE;
         end;
         q.decided := false;
+        q.crossing := 0;
       else
         q.slice := s;
         q.half[s].st := H_QUEUED;
@@ -586,7 +570,7 @@ end;
 
 -- INTAKE
 -- Intake takes its slice's oldest admitted request. A half with an intake
--- error takes no lock and casts a no vote at once.
+-- error takes no lock and counts as a no vote.
 
 ruleset s: Slice; e: boolean do
   rule "intake takes a request"
@@ -629,7 +613,9 @@ ruleset s: Slice; e: boolean do
         q.half[s].st := H_DONE;
         undefine q.half[s].extent;
         if q.pair then
-          Cast(r, s, false);
+          if q.op != OP_READ then
+            Cast(r, s, false);
+          end;
           PairDone(r);
         else
           Retire(r);
@@ -653,13 +639,17 @@ end;
 
 -- CACHE WAYS
 -- A miss takes the way when it is not pinned. A fill always leaves the line
--- Dirty, so the victim's writeback and the fill are one event.
+-- Dirty, so the victim's writeback and the fill are one event. A pair half
+-- probes in its fill, and for a CAS half m is the outcome of the compare.
 
-ruleset r: Rid; s: Slice do
+ruleset r: Rid; s: Slice; m: boolean; e: boolean do
   rule "miss takes the way"
     Has(r, s) & req[r].half[s].st = H_NEEDWAY & !Pinned(s)
+    & (m | MIX & req[r].pair & req[r].op = OP_CAS)
+    & (!e | req[r].pair & fillErrors < FILLERRS)
   ==>
   var b: Block;
+      d: Data;
   begin
     b := req[r].block;
     if way[s].valid then
@@ -668,29 +658,55 @@ ruleset r: Rid; s: Slice do
     way[s].valid := true;
     way[s].tag := b;
     way[s].data := mem[s][b];
+    if e then
+      fillErrors := fillErrors + 1;
+      way[s].data.poison := true;
+      ref[s][b].poison := true;
+    end;
     if hold[s] & holder[s] = r then
       hold[s] := false;
       undefine holder[s];
     end;
-    StartOwner(r, s);
-  end;
 
+    if req[r].pair then
+      d := way[s].data;
+      CheckData(s, b, d);
+      if req[r].op = OP_CAS then
+        NoteRead(r, s, d);
+        Probe(r, s, !d.poison & m);
+      else
+        Probe(r, s, !e);
+      end;
+    else
+      StartOwner(r, s);
+    end;
+  end;
+end;
+
+ruleset r: Rid; s: Slice do
   rule "waiting single miss holds its set"
     Has(r, s) & !req[r].pair & req[r].half[s].st = H_NEEDWAY & Pinned(s) & !hold[s]
   ==>
   begin
     hold[s] := true;
     holder[s] := r;
-    FailPairs();
   end;
 
-  -- Stands for 64 cycles of waiting for a way that a parked half pins.
+  -- Stands for 64 cycles of waiting for a pinned way. The probe reads
+  -- nothing and votes for a retry.
   rule "pair half gives up its way wait"
-    Has(r, s) & req[r].pair & req[r].half[s].st = H_NEEDWAY & PinnedByParked(s)
+    Has(r, s) & req[r].pair & req[r].half[s].st = H_NEEDWAY & Pinned(s)
   ==>
   begin
-    req[r].half[s].st := H_PARKED;
-    Cast(r, s, false);
+    Probe(r, s, false);
+  end;
+
+  rule "parked half withdraws from a held set"
+    Has(r, s) & req[r].pair & req[r].half[s].st = H_PARKED & !req[r].decided & hold[s]
+  ==>
+  begin
+    req[r].vote[s] := V_NO;
+    Decide(r);
   end;
 end;
 
@@ -709,7 +725,8 @@ ruleset s: Slice do
 end;
 
 -- SLOTS
--- A ready owner issues its slot. For a CAS half m is the outcome of the
+-- A ready owner issues its slot. A READ half's slot is its final slot, and
+-- a WRITE or CAS half's is its probe. For a CAS half m is the outcome of the
 -- compare.
 
 ruleset r: Rid; s: Slice; m: boolean do
@@ -725,22 +742,26 @@ ruleset r: Rid; s: Slice; m: boolean do
       if NeedsWay(q.op) then
         assert Cached(s, b) "owner of a changing operation lost its way";
       end;
+      CheckData(s, b, d);
       if !q.pair then
-        CheckData(s, b, d);
         if q.op = OP_ATOMIC & !d.poison then
           way[s].data.ver := nextVersion;
           ref[s][b].ver := nextVersion;
           nextVersion := nextVersion + 1;
-              end;
+        end;
         Release(r, s);
         Retire(r);
       else
-        q.half[s].seen := d;
-        q.half[s].st := H_PARKED;
-        if q.op = OP_READ then
-          Cast(r, s, true);
-        else
-          Cast(r, s, !d.poison & m);
+        switch q.op
+        case OP_READ:
+          NoteRead(r, s, d);
+          Release(r, s);
+          PairDone(r);
+        case OP_CAS:
+          NoteRead(r, s, d);
+          Probe(r, s, !d.poison & m);
+        case OP_WRITE:
+          Probe(r, s, true);
         end;
       end;
     end;
@@ -748,7 +769,6 @@ ruleset r: Rid; s: Slice; m: boolean do
 end;
 
 -- FINAL SLOTS
--- A READ half has already read, so its final slot only frees its lock.
 
 ruleset r: Rid; s: Slice do
   rule "final slot issues"
@@ -758,6 +778,7 @@ ruleset r: Rid; s: Slice do
   begin
     alias q: req[r] do
       b := q.block;
+      assert q.decided "final slot before the decision";
       if q.yes & Changes(q.op) then
         assert Cached(s, b) "final slot after a yes without its way";
         assert way[s].data.ver = q.before[s] "line changed between the decision and the final slot";
