@@ -698,27 +698,34 @@ The model contains these parts:
 * Single READ and ATOMIC (which stands for every operation that changes one
   line), and READ, WRITE and CAS pairs. A READ miss reads memory and takes no
   way.
-* The probe slot of a CAS half, which votes no on poison or a failed compare,
-  the READ half whose read is its final slot and which then stays parked, and
-  the WRITE half, which votes yes once it holds its way. Parked halves keep
-  their locks and ways.
-* lam_pair's vote table and its decision, which reaches both halves, and the
-  final slots, which apply only after a yes.
-* The way wait of a pair half. Its 64 cycles are an event that may fire while
-  the way is pinned by a parked half with no decision. The half then votes no.
+* The READ half, which reads its line at its turn and hands its lock over at
+  once like a single READ. It casts no vote, and a READ pair has no decision.
+* The probe of a WRITE or CAS half, which is never its final slot. On a miss
+  the probe is the fill. A WRITE half votes yes, or no if its fill fails. A CAS
+  half votes no on poison or a failed compare. A half that votes yes keeps its
+  lock and way until its pair is decided, and a half that votes no goes on to
+  its final slot at once.
+* lam_pair's decision, which is yes once both halves have voted yes and no at
+  the first no vote, and reaches both halves in one event. A half whose pair is
+  decided before it votes is still probed, so it can take the way and fill its
+  line, and then goes on to its final slot. Final slots apply only after a yes.
+* The way wait of a WRITE or CAS half. Its 64 cycles are an event that may fire
+  whenever the way is pinned, and the half then votes no for a retry in a probe
+  that reads nothing. This applies to a half whose pair is already decided too.
 * The set hold of a single miss that waits for a pinned way, which stops
-  admission to the set, and lam_pair's failing of every undecided pair on a
-  held set (see Findings).
-* One extent update, held before admission. It takes effect once no admitted
-  request of the extent lacks its final slot, and then disables atomics, so
-  later ATOMICs and CAS halves get an access error at intake.
-* One intake error on either half of a pair, which casts a no vote at once.
+  admission to the set. While it is raised, a parked half of an undecided pair
+  in that slice withdraws, which counts as a no vote.
+* One extent update, held before admission. It takes effect once every admitted
+  request of the extent has issued its final slot, and then disables atomics,
+  so later ATOMICs and CAS halves get an access error at intake.
+* One intake error on either half of a pair, which counts as a no vote.
+* One fill of a pair half answered with an error, which poisons the line.
 * One double-bit ECC error on a line locked by a pair half, before or after its
   probe.
 
 Line values are version numbers. Every change takes the next number, and a pair
 writes one number into both lines. A sequential model applies a single at its
-slot and a pair at its decision.
+slot and a WRITE or CAS pair at its decision.
 
 The model checks these properties:
 
@@ -726,18 +733,24 @@ The model checks these properties:
 * Data. Every slot, probe and read sees the sequential model's value and
   poison. Every line holds that value, except while a pair decided yes has not
   yet issued its final slot on the line.
-* Both lines or neither. A finished pair has applied both halves after a yes
-  and neither otherwise. A pair applied on one line only is still locked on the
-  other by its own half.
-* No torn read. A READ pair never sees one line of a pair changed and the other
-  not. Singles read through the sequential model, in which a pair is one step.
+* Both lines or neither. A finished WRITE or CAS pair has applied both halves
+  after a yes and neither otherwise, and a READ pair changes neither line. A
+  pair applied on one line only is still locked on the other by its own half.
+* No torn read. A READ or CAS pair returns one value from each line, and the
+  two must stand at one point of the sequential order. Each read already
+  equals the sequential model at its own time. At the second read the model
+  also checks that no WRITE or CAS pair on the block was decided yes since the
+  first read, by comparing both versions with that pair's. Singles on
+  different lines commute, so the two reads then fit one point of an order that
+  keeps the order of every line.
 * Order. Requests of one host are served in order on a line, and two pairs on
   one block stand in the same order in both slices (lock queue, then intake).
   Both halves of a pair are checked against the same extent value.
 * Deadlock. A state without an enabled rule fails, except the finished run.
 
-A decision for a half in a state that cannot take it and a release by a
-request that is not owner are assertions.
+A decision for a half in a state that cannot take it, a decision for a READ
+pair, a final slot ahead of the decision and a release by a request that is not
+owner are assertions.
 
 Size and results
 ~~~~~~~~~~~~~~~~
@@ -753,28 +766,28 @@ Size and results
      - Time
    * - ``lam_pair``
      - one from each host
-     - every operation, ECC error, intake error, extent update
-     - 48,385
-     - 153,321
-     - 2 s
+     - every operation, ECC error, fill error, intake error, extent update
+     - 98,588
+     - 334,893
+     - 6 s
    * - ``lam_pair-3``
      - two from host 0, one from host 1
      - every operation, no injected error, no update
-     - 450,380
-     - 1,280,317
-     - 27 s
+     - 602,663
+     - 1,878,257
+     - 43 s
    * - ``lam_pair-4``
      - two from each host
      - single ATOMICs and CAS pairs that match, nothing injected
-     - 1,618,220
-     - 4,568,749
-     - 122 s
+     - 1,526,980
+     - 4,657,519
+     - 139 s
 
-The three runs took 3 min 3 s with rumur and the compiler, on a machine with a
-load average near 8. All three find no error. Three requests with the
-injected errors and the update ran past five minutes with more than 4 million
-states, and so did four requests with every operation. We therefore run the
-three sizes above.
+The three runs took 3 min 41 s with rumur and the compiler, on a machine with a
+load average near 7. All three find no error. Three requests with the injected
+errors and the update ran past five minutes, with 4.08 million states explored
+and 750,000 still queued, and so did four requests with every operation (3.65
+million explored, 1.2 million queued). We therefore run the three sizes above.
 
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
@@ -788,63 +801,64 @@ What it leaves out
 * The ready FIFO and the data pipeline. A ready owner may issue at any time, and
   a slot takes effect at issue.
 * Victim choice among several ways and sets, Evicting and Filling states, write
-  slots and memory errors. The message model covers them.
+  slots and memory errors other than a pair half's fill. The message model
+  covers them. With one way per slice, two pairs on different blocks never
+  hold ways in one slice at once.
+* Real-time order. Every request is sent before the first is admitted, so no
+  response comes before a later request is accepted.
 * Starvation and livelock. A failed pair is not sent again, and the run is
   bounded.
 * Singles at three requests with injected errors and the update, and READ and
   WRITE pairs at four requests.
 * Single-bit ECC errors and their corrected writeback (architecture review
   R20). Only the double-bit case is modelled.
-* The response fields. A pair's status is not recorded.
+* The write mask. A WRITE pair stands for a full mask, so its final slot clears
+  the line's poison.
+* The response fields. A pair's status, data, ``match`` and ``applied`` are not
+  recorded, and neither are the trace records and the pair entries.
 
 Decisions
 ~~~~~~~~~
 
-The architecture does not state these points. We had to decide them to write
-the model, and the specification must state them:
+The specification leaves these points open. We had to decide them to write the
+model:
 
-* A WRITE half votes yes when it owns its line and holds its way, after its
-  fill on a miss. Until then its way wait can still end in a retry vote.
-* A READ half's read issues at its turn, before the decision. It votes yes at
-  its read and keeps its lock until the decision, which frees the lock without
-  a further slot.
-* The decision reaches both slices in the same cycle. lam_pair drops a vote
-  for a pair that it has already decided.
-* A half that gets a no decision before it has voted does not probe. It takes
-  its lock in turn as usual, and when it becomes owner it issues a final slot
-  that writes nothing and needs no way. A half that waits for a way when the
-  decision arrives gives up the wait.
-* An intake error slot of a half answers that half and casts its no vote at
-  once, without taking a lock.
-* A double-bit ECC error on a line between the decision and a WRITE half's
-  final slot is overwritten by the full-mask write. For a CAS half the line
-  stays poisoned.
-* The extent update's drain set ends for a half at its final slot. A parked
-  READ half has issued its final slot, so the update does not wait for its
-  decision.
+* The decision reaches both slices in the same event. lam_pair drops the vote
+  of a half whose pair it has already decided.
+* A withdrawal and the partner's yes vote never meet in one event. The
+  specification does not say which of the two wins when they reach lam_pair in
+  one cycle.
+* A double-bit ECC error between a WRITE half's probe and its final slot after
+  a yes is overwritten by the full-mask write. For a CAS half the line stays
+  poisoned.
+* The way wait may end while any owner pins the way, not only a parked half.
+* An intake error on one half only is kept, although the specification gives
+  both halves the same decode and access status, so the port cannot produce it.
+  It stands for any no vote that ends a half before its lock.
 
 Findings
 ~~~~~~~~
 
-* With the rules of the architecture alone, two singles and two pairs hang
-  (``lam_pair-4`` without the rule below). A single ATOMIC on (slice 0, block
-  1) and a single ATOMIC on (slice 1, block 0) are granted first and miss. A
-  CAS pair on block 0 and a CAS pair on block 1 follow. Block 0's half takes
-  the way in slice 0, block 1's half takes it in slice 1, and both probe and
-  park. Each single waits for a way that a parked half pins, and raises its set
-  hold. Each parked half waits for its partner, which waits for its lock behind
-  the other single. No pair half waits for a way, so the way wait's bound never
-  fires. The architecture's claim that the way wait breaks every cycle through
-  ways holds only for waits by pair halves.
-* We added this rule, and the model holds with it. While a slice holds a cache
-  set because a miss has waited 64 cycles for a way, lam_pair decides no, with
-  the retry status, every pair in its table on that set that has no decision
-  yet. Both halves of a pair share the cache set index, so lam_pair can compare
-  it with the held set in its own table. No pair is admitted to a held set.
-* The counterexamples of the architecture review were found again. Each was
-  run once by hand, at the size given, in a scratch copy of the model with one
-  rule changed. The copies are not part of the repository, and ``make`` does
-  not run them.
+* The revised protocol passes at the three sizes. No property fails and no
+  state deadlocks.
+* The pair order of the specification keeps each slice's order of ``TR_OP``
+  records, with each pair as one step. That order need not exist. Two WRITE
+  pairs on blocks 0 and 1 are admitted in that order. Block 0's pair takes the
+  way in both slices. Block 1's half in slice 1 gives up its way wait and issues
+  its final slot before block 0's final slot in slice 1, while in slice 0 block
+  0's final slot issues first. The two records are then in opposite orders in
+  the two slices. The lines differ, so an order that keeps each line's records
+  exists, and that is what the model checks. We found this with a scratch copy
+  of the model that flags opposite orders (1,027 states). A trace checker must
+  merge by line.
+* The rules that the counterexamples of the architecture review called for
+  are still needed. Each was removed in turn in a scratch copy of the model
+  and run once by hand at the size given, and each counterexample of the
+  earlier protocol was found again. Q6 shows that the torn-read check fails
+  when a READ pair is not admitted in one event. The copies are not part of
+  the repository, and ``make`` does not run them. Q1 to Q4 ran on two threads,
+  so their state counts vary from run to run, and Q6 and the pair order copy
+  ran on one.
 
 .. list-table::
    :header-rows: 1
@@ -856,28 +870,41 @@ Findings
    * - Q1
      - ``lam_pair``
      - a pair half's way wait ends in a retry vote (review R16)
-     - deadlock after 18,723 states. Two WRITE pairs on blocks 0 and 1 are
+     - deadlock after 36,829 states. Two WRITE pairs on blocks 0 and 1 are
        admitted. Each takes the way in one slice and parks. Each partner waits
        for the way the other pins
    * - Q2
      - ``lam_pair``
-     - extent hold before admission, drain of every admitted entry (R17). The
-       copy holds the intake head while the update is pending and drains only
-       taken-in entries
-     - deadlock after 2,206 states. Two CAS pairs are admitted. Slice 1 takes
-       in the block 1 half, which probes and parks. The update goes pending,
-       and its partner is held at intake in slice 0 while the update waits for
-       the parked half
+     - extent hold before admission, drain of every admitted entry (R17).
+       The copy holds the intake head while the update is pending and drains
+       only taken-in entries
+     - deadlock after 1,739 states. A CAS pair and a READ pair on block 1 are
+       admitted. Slice 1 takes in the CAS half, which probes and parks. The
+       update goes pending, and its partner is held at intake in slice 0 while
+       the update waits for the parked half
    * - Q3
      - ``lam_pair``
-     - an intake error slot casts a no vote (R18)
-     - after 618 states a CAS pair finishes without a decision. The update has
-       disabled atomics, so both halves end at intake with access errors. With
-       one half in error, its partner parks for good
+     - an intake error counts as a no vote (R18)
+     - after 2,452 states a CAS pair finishes without a decision. The update
+       has disabled atomics, so both halves end at intake with access errors
    * - Q4
      - ``lam_pair-4``
-     - lam_pair fails undecided pairs on a held set
-     - deadlock after 556,798 states, as described above
+     - a parked half withdraws while its set is held
+     - deadlock after 129,658 states. A single ATOMIC on (slice 1, block 1)
+       and a single ATOMIC on (slice 0, block 0) are granted first and miss. A
+       CAS pair on block 1 and a CAS pair on block 0 follow. Block 1's half
+       takes the way in slice 0, block 0's half takes it in slice 1, and both
+       probe and park. Each single waits for a way that a parked half pins and
+       raises its set hold. Each parked half waits for its partner, which waits
+       for its lock behind the other single. No pair half waits for a way, so
+       the way wait's bound never fires
+   * - Q6
+     - ``lam_pair``
+     - a READ pair is admitted in both slices in one event. The copy grants
+       each READ half on its own and leaves out the pair order property
+     - after 84,121 states a READ pair reads block 1's line in slice 1 before a
+       WRITE pair on block 1 and the line in slice 0 after it. With the pair
+       order property kept, that property fails first
 
 Cases for the directed tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -886,6 +913,10 @@ A and B are two blocks whose lines share one cache set in both slices. Each test
 runs at the reduced cache size with the other ways of the set pinned by held
 locks, or with a one-way set where the build allows it. Line A0 is block A's
 line in slice 0.
+
+All six cases of the earlier protocol still apply to the revised one, and none
+is gone. Q5 expects the final slot's new poison rule, Q6 is sharper now that a
+READ half hands its lock over at once, and Q7 is new.
 
 .. list-table::
    :header-rows: 1
@@ -907,11 +938,11 @@ line in slice 0.
      - The APB write completes after both pairs' final slots. Pairs sent after
        it get the access error on both halves. No hang.
    * - Q3
-     - A CAS pair whose one half ends at intake with an error, on either half.
-       Repeat with both halves in error.
-     - Both messages are answered, the one in error with its status and the
-       other with the pair's outcome. Neither line changes, and the tag is
-       freed.
+     - A CAS pair whose halves end at intake with an access error, because an
+       APB write has disabled atomics in the extent just before admission.
+       Sweep the write over the admission window.
+     - Both messages are answered with the same status, neither line changes,
+       and the tag is freed. No half has a ``TR_PROBE`` record.
    * - Q4
      - Host 2 keeps A0 and B1 cached and locked with a stream of ATOMICs.
        Meanwhile host 0 sends an ATOMIC to B0, then a CAS pair to B, and host
@@ -922,11 +953,22 @@ line in slice 0.
        hang.
    * - Q5
      - A CAS pair whose probe in one slice passes and whose line there then
-       gets a double-bit ECC error while it is parked.
-     - The pair is applied in both slices. The poisoned line stays poisoned
-       and its response says so.
+       gets a double-bit ECC error while it is parked. Repeat with a WRITE pair
+       of a partial mask.
+     - The pair is applied in both slices. The poisoned line stays poisoned and
+       Dirty and holds the new value. The CAS response has poison 1 and
+       ``match`` 1.
    * - Q6
      - A READ pair to A racing WRITE and CAS pairs to A and singles to A0 and
-       A1 from other hosts.
+       A1 from other hosts. Delay one half of the READ pair behind a miss in its
+       slice.
      - The READ pair returns both lines from before or both from after each
        pair, and the sequential model of the testbench matches.
+   * - Q7
+     - A CAS pair on A whose compare fails in slice 0 while A1 is not cached
+       and its lock is held by a single. Repeat with A1's way pinned for more
+       than 64 cycles.
+     - The A1 half is still probed after the decision and fills A1, with a
+       ``TR_PROBE`` record of miss 1 (miss 0 and ``ST_RETRY`` when the way wait
+       ends), and both halves are answered with ``applied`` 0. Neither line
+       changes.
