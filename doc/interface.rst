@@ -210,7 +210,7 @@ the ports show.
        A WRITE miss passes it at its write response, and a READ miss
        answered with an error at the poison rewrite's last write response
        (the reissue's, if the first attempt fails). A WRITE or fetching
-       half of a pair that votes yes passes it at its final slot. The
+       half of a pair passes it at its final slot, never at its probe. The
        entry is freed when the lock is passed with no waiter. Lock-grant
        order is intake order
    * - Locked line
@@ -247,10 +247,10 @@ the ports show.
      - A two-line operation and one of its two request messages, one for each
        line of an aligned 128-byte block (see Two-line operations)
    * - Vote, decision, probe
-     - Each half of a pair votes whether its line lets the pair take effect,
-       fetching halves in a probe slot. The pair is decided applied once
-       both halves vote yes, and not applied once either votes no. A half's
-       final slot is the slot that answers it
+     - Each WRITE or fetching half of a pair votes in a probe slot whether
+       its line lets the pair take effect. READ halves do not vote. The pair
+       is decided applied once both halves vote yes, and not applied once
+       either votes no. A half's final slot is the slot that answers it
    * - Build options
      - LAM_COMBINE, LAM_HALF, LAM_ECC, LAM_CAS128, LAM_BI and LAM_PAIR, see
        Build options
@@ -1746,7 +1746,12 @@ it answers the host. A final slot after an applied decision always applies.
 If its line has become poisoned since the probe (by a double-bit ECC error),
 the line stays poisoned and Dirty, the result is still written, and the
 response has poison 1. A CAS half then stores its new value whatever its
-compare and answers ``match`` 1.
+compare and answers ``match`` 1. A WRITE half's final slot writes as a single
+WRITE does, so a full mask clears the poison, and its response has poison 0.
+
+lam_pair takes one vote from each slice in a cycle. Votes that arrive in one
+cycle count ahead of a withdrawal in that cycle, so a withdrawal decides only
+a pair that they leave undecided.
 
 A half that has voted yes and waits for its decision withdraws while its
 slice holds its cache set (see Cache replacement), unless its pair has been
@@ -1772,7 +1777,8 @@ A pair that is not applied changes neither line. Each half leaves its line's
 data, poison, state and sticky flags as they were, except for what its probe
 wrote and for poison from a double-bit ECC error that a slot finds. Both
 responses have ``applied`` 0, ``match`` 0 and flags 0. A half that voted no is
-answered by its own vote, and a half that voted yes by its partner's:
+answered by its own vote, and a half that voted yes by its partner's. This
+holds also for a half whose probe came after the decision:
 
 .. list-table::
    :header-rows: 1
@@ -1860,8 +1866,9 @@ A checker replays a pair as follows:
   ``TR_OP`` records.
 - It holds the replay of each line at a half's ``TR_OP`` record until the
   other half's record has appeared, then expects ``applied`` 1 in both
-  records if both votes are yes, applies both halves if so, and checks both
-  responses by the table above.
+  records if both votes are yes (for a READ pair, unless it has an intake
+  error), applies both halves if so, and checks both responses by the table
+  above.
 - A half's memory read is at its ``TR_PROBE`` record, and a WRITE half never
   writes memory directly.
 
