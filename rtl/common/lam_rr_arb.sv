@@ -12,8 +12,6 @@ module lam_rr_arb #(
     output logic [INDEX_WIDTH-1:0] grant_index
 );
 
-  localparam logic [N-1:0] ONE = N'(1);
-
   // PARAMETER CHECK
   if (N < 1) begin : gen_size_check
     $error("lam_rr_arb needs at least one requester");
@@ -30,14 +28,14 @@ module lam_rr_arb #(
   assign request_picked = (request_above != '0) ? request_above : request;
 
   // GRANT
-  assign grant = request_picked & ~(request_picked - ONE);
+  assign grant = request_picked & ~(request_picked - 1'b1);
   assign grant_valid = (request != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       above_grant_q <= '0;
     end else if (grant_enable && grant_valid) begin
-      above_grant_q <= ~(grant | (grant - ONE));
+      above_grant_q <= ~(grant | (grant - 1'b1));
     end
   end
 
