@@ -13,6 +13,7 @@
 ../rtl/chk/lam_lock_chk.sv
 ../rtl/chk/lam_lock_mfifo_chk.sv
 ../rtl/chk/lam_mreq_chk.sv
+../rtl/chk/lam_pair_chk.sv
 ../rtl/chk/lam_rbuf_chk.sv
 ../rtl/chk/lam_resp_chk.sv
 ../rtl/chk/lam_sarb_chk.sv

@@ -47,6 +47,7 @@ slice/lam_slice.sv
 // front end and top
 front/lam_hport.sv
 front/lam_sarb.sv
+front/lam_pair.sv
 front/lam_xtbl.sv
 front/lam_csr.sv
 lam_top.sv
