@@ -6,6 +6,7 @@ package lam_cfg_pkg;
   localparam bit LAM_ECC = 1'b1;
   localparam bit LAM_CAS128 = 1'b1;
   localparam bit LAM_BI = 1'b1;
+  localparam bit LAM_PAIR = 1'b1;
   localparam int unsigned LAM_CACHE_LINES = 64;
   localparam int unsigned LAM_SFILT_SETS = 64;
 

@@ -1,0 +1,2 @@
+../cfg/lam_cfg_no_pair.sv
+-F ../lam_core.f
