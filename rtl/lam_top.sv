@@ -8,6 +8,7 @@ module lam_top
     parameter bit LAM_ECC = lam_cfg_pkg::LAM_ECC,
     parameter bit LAM_CAS128 = lam_cfg_pkg::LAM_CAS128,
     parameter bit LAM_BI = lam_cfg_pkg::LAM_BI,
+    parameter bit LAM_PAIR = lam_cfg_pkg::LAM_PAIR,
     parameter int unsigned LAM_CACHE_LINES = lam_cfg_pkg::LAM_CACHE_LINES,
     parameter int unsigned LAM_SFILT_SETS = lam_cfg_pkg::LAM_SFILT_SETS
 ) (
@@ -286,6 +287,7 @@ module lam_top
       .LAM_ECC        (LAM_ECC),
       .LAM_CAS128     (LAM_CAS128),
       .LAM_BI         (LAM_BI),
+      .LAM_PAIR       (LAM_PAIR),
       .LAM_CACHE_LINES(LAM_CACHE_LINES)
   ) csr (
       .clk                   (clk),

@@ -2,7 +2,8 @@
 module lam_csr_chk
   import lam_pkg::*;
 #(
-    parameter bit LAM_BI = 1'b1
+    parameter bit LAM_BI = 1'b1,
+    parameter bit LAM_PAIR = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -68,6 +69,12 @@ module lam_csr_chk
 
     trace_payload_a :
     assert property (trace_valid[slice] |-> trace[slice] == $past(slice_csr_trace[slice]));
+
+    if (!LAM_PAIR) begin : gen_no_pair
+      no_pair_fields_a :
+      assert property (trace_valid[slice] |-> !trace[slice].pair && (trace[slice].pair_entry == '0)
+          && !trace[slice].applied && (trace[slice].kind != TR_PROBE));
+    end
   end
 
   // BI_UNRESP
@@ -115,7 +122,8 @@ module lam_csr_chk
 endmodule
 
 bind lam_csr lam_csr_chk #(
-    .LAM_BI(LAM_BI)
+    .LAM_BI  (LAM_BI),
+    .LAM_PAIR(LAM_PAIR)
 ) csr_chk (
     .clk                  (clk),
     .rst_n                (rst_n),

@@ -7,6 +7,7 @@ module lam_csr
     parameter bit LAM_ECC = 1'b1,
     parameter bit LAM_CAS128 = 1'b1,
     parameter bit LAM_BI = 1'b1,
+    parameter bit LAM_PAIR = 1'b1,
     parameter int unsigned LAM_CACHE_LINES = 256
 ) (
     input logic clk,
@@ -71,6 +72,7 @@ module lam_csr
   localparam int unsigned BUILD_ECC_BIT = 2;
   localparam int unsigned BUILD_CAS128_BIT = 3;
   localparam int unsigned BUILD_BI_BIT = 4;
+  localparam int unsigned BUILD_PAIR_BIT = 5;
   localparam int unsigned BUILD_LINES_LSB = 16;
   localparam int unsigned STATUS_READY_BIT = 0;
   localparam int unsigned STATUS_CONTAINED_LSB = 8;
@@ -88,10 +90,25 @@ module lam_csr
   // Classes and counters that the build has. Those left out read 0 and
   // ignore writes, but stay mapped.
   localparam int unsigned BI_CLASSES = 2;
-  localparam int unsigned BI_EVENTS = 5;
   localparam logic [NUM_ERR_CLASSES-1:0] CLASS_MASK =
       LAM_BI ? '1 : NUM_ERR_CLASSES'((1 << (NUM_ERR_CLASSES - BI_CLASSES)) - 1);
-  localparam int unsigned BUILT_EVENTS = LAM_BI ? NUM_EVENTS : NUM_EVENTS - BI_EVENTS;
+  localparam lam_slice_evt_t BI_EVENTS = '{
+      bi_sent: 1'b1,
+      bi_timeout: 1'b1,
+      bi_stray: 1'b1,
+      recall: 1'b1,
+      grant_refused: 1'b1,
+      default: 1'b0
+  };
+  localparam lam_slice_evt_t PAIR_EVENTS = '{
+      pair_admitted: 1'b1,
+      pair_applied: 1'b1,
+      pair_failed: 1'b1,
+      pair_retry: 1'b1,
+      default: 1'b0
+  };
+  localparam lam_slice_evt_t BUILT_EVENTS =
+      ~((LAM_BI ? '0 : BI_EVENTS) | (LAM_PAIR ? '0 : PAIR_EVENTS));
 
   // PARAMETER CHECK
   if (NUM_EVENTS > 2 ** COUNTER_INDEX_W || NUM_EVENTS * 4 > COUNTER_SLICE_STRIDE)
@@ -322,7 +339,7 @@ module lam_csr
 
       assign event_pulse = evt_q[slice][NUM_EVENTS-1-index];
 
-      if (index < BUILT_EVENTS) begin : gen_built
+      if (BUILT_EVENTS[NUM_EVENTS-1-index]) begin : gen_built
         always_ff @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             counter_q[slice][index] <= '0;
@@ -455,6 +472,7 @@ module lam_csr
           reg_rdata[BUILD_ECC_BIT] = LAM_ECC;
           reg_rdata[BUILD_CAS128_BIT] = LAM_CAS128;
           reg_rdata[BUILD_BI_BIT] = LAM_BI;
+          reg_rdata[BUILD_PAIR_BIT] = LAM_PAIR;
           reg_rdata[BUILD_LINES_LSB+:LINES_W] = LINES_W'(LAM_CACHE_LINES);
         end
         REG_STATUS: begin
