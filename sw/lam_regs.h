@@ -29,6 +29,7 @@
 #define LAM_BUILD_ECC          (1u << 2)
 #define LAM_BUILD_CAS128       (1u << 3)
 #define LAM_BUILD_BI           (1u << 4)
+#define LAM_BUILD_PAIR         (1u << 5)
 #define LAM_BUILD_LINES_SHIFT  16
 #define LAM_BUILD_LINES_MASK   0xFFFF0000u
 
@@ -95,9 +96,30 @@
 #define LAM_CNT_BI_STRAY       19u
 #define LAM_CNT_RECALL         20u
 #define LAM_CNT_GRANT_REFUSED  21u
-#define LAM_NUM_COUNTERS       22u
+#define LAM_CNT_PAIR_ADMITTED  22u         /* 22 to 25 read 0 without LAM_BUILD_PAIR */
+#define LAM_CNT_PAIR_APPLIED   23u
+#define LAM_CNT_PAIR_FAILED    24u
+#define LAM_CNT_PAIR_RETRY     25u
+#define LAM_NUM_COUNTERS       26u
 #define LAM_COUNTER_STRIDE     0x80u
 #define LAM_REG_COUNTER(s, i)  (LAM_REG_COUNTERS + LAM_COUNTER_STRIDE * (s) + 4u * (i))
+
+/* RESPONSE STATUS */
+#define LAM_ST_OK              0u
+#define LAM_ST_DECODE_ERR      1u
+#define LAM_ST_ACCESS_ERR      2u
+#define LAM_ST_REQUEST_ERR     3u
+#define LAM_ST_MEM_ERR         4u
+#define LAM_ST_RETRY           5u          /* pair half: send the pair again */
+#define LAM_ST_NOT_APPLIED     6u          /* pair half: the other half failed */
+
+/* TRACE RECORD KINDS */
+#define LAM_TR_OP              0u
+#define LAM_TR_FOLD            1u
+#define LAM_TR_WRITEBACK       2u
+#define LAM_TR_FLUSH           3u
+#define LAM_TR_POISON_WB       4u
+#define LAM_TR_PROBE           5u
 
 /* EXTENT WINDOW, ONE WORD AN EXTENT */
 #define LAM_NUM_EXTENTS        8192u
