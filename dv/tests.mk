@@ -121,8 +121,9 @@ DV_BUILD_TESTS_no_ecc := smoke ecc_single_bit ecc_double_bit registers
 DV_BUILD_TESTS_no_cas128 := smoke random_mix fetching_ops reset_traffic registers
 DV_BUILD_TESTS_no_bi := smoke random_mix request_errors reset_traffic registers target_read_s_hit bi_random \
   bi_registers_off
+DV_BUILD_TESTS_no_pair := smoke random_mix request_errors reset_traffic registers
 
-DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128 no_bi
+DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128 no_bi no_pair
 DV_BUILDS = $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),$(BUILD))
 DV_OUT := build/dv
 DV_KNOWN := dv/tests/known_issues.txt
