@@ -87,7 +87,8 @@ module lam_pair
     // halves vote no together neither gets a decision, and slice 0's class
     // is kept.
     assign decide_applied = (yes_all == '1);
-    assign decide = !decided_q[entry] && (decide_applied || (no_in != '0) || (withdraw_in != '0));
+    assign decide = valid_q[entry] && !decided_q[entry]
+        && (decide_applied || (no_in != '0) || (withdraw_in != '0));
 
     always_comb begin
       if (no_in[0]) begin
@@ -101,7 +102,7 @@ module lam_pair
 
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_pending
       assign pending_set[slice][entry] = decide ? yes_all[slice]
-                                                : (decided_q[entry] && yes_in[slice]);
+                                                : (valid_q[entry] && decided_q[entry] && yes_in[slice]);
     end
 
     assign kept[entry] = valid_q[entry] && (final_all != '1);
