@@ -19,7 +19,7 @@ help:
 	@echo "make test SEED=n BUILD=b   whole suite on one build (default), or with BUILD=all the part of it that CI runs on each build"
 	@echo "make test BUILD=all FULL=1 whole suite on every build, as a release runs it"
 	@echo "make coverage SEED=n       line, branch and cover-point coverage under Verilator, default build (BUILD=all: every build)"
-	@echo "make formal                proofs of the lock table, queues, request buffer, host ports, write slots and BI tracker (FULL=1: also the snoop filter)"
+	@echo "make formal                proofs of the lock table, queues, request buffer, host ports, write slots, BI tracker and pair entries (FULL=1: also the snoop filter)"
 	@echo "make mutants               planted one-line faults against their tests and proofs"
 	@echo "make model                 model checks of the protocol"
 	@echo "make synth                 synthesis and timing of $(TOP) at 333 MHz"
@@ -85,7 +85,8 @@ FORMAL_TASKS := \
   lam_hport:prove_tags lam_hport:prove_flush lam_hport:cover_tags lam_hport:cover_flush \
   lam_mreq_wr:prove lam_mreq_wr:bound lam_mreq_wr:cover \
   lam_bi_trk:prove_small lam_bi_trk:prove_odd lam_bi_trk:prove_eight lam_bi_trk:prove_wide_count \
-  lam_bi_trk:cover_small
+  lam_bi_trk:cover_small \
+  lam_pair:prove lam_pair:cover
 
 # The snoop filter tasks take about 10 minutes of processor time together,
 # so CI leaves them to FULL=1, which every release runs.
