@@ -238,8 +238,8 @@ class registers_test extends lam_test;
     // identity and status
     // ID of version 1.1
     id = 32'h4C41_4D11;
-    build = {16'(cache_lines), 11'b0, 1'(back_invalidation), 1'(env.sb.cas128), 1'(env.sb.ecc), 1'(env.sb.half),
-             1'(env.sb.combine)};
+    build = {16'(cache_lines), 10'b0, 1'(lam_cfg_pkg::LAM_PAIR), 1'(back_invalidation), 1'(env.sb.cas128),
+             1'(env.sb.ecc), 1'(env.sb.half), 1'(env.sb.combine)};
     expect_reg(REG_ID, id, "ID");
     expect_reg(REG_BUILD, build, "BUILD");
     expect_reg(REG_STATUS, 32'h1, "STATUS");
@@ -248,7 +248,8 @@ class registers_test extends lam_test;
     expect_unmapped(16'h000C);
     expect_unmapped(16'h0028);
     expect_unmapped(16'h01A0);
-    expect_unmapped(16'h0258);
+    expect_unmapped(16'h0268);
+    expect_unmapped(16'h02E8);
     expect_unmapped(16'h02FC);
     expect_unmapped(16'h7FFC);
 
@@ -267,6 +268,12 @@ class registers_test extends lam_test;
       write_reg(counter_addr(s, 17), 32'h55);
       expect_reg(counter_addr(s, 17), back_invalidation ? 32'h55 : 32'h0, $sformatf("COUNTER %0d 17 after a write", s));
       write_reg(counter_addr(s, 17), 32'h0);
+      for (int i = 22; i < 26; i++) begin
+        write_reg(counter_addr(s, i), 32'h66 + i);
+        expect_reg(counter_addr(s, i), lam_cfg_pkg::LAM_PAIR ? 32'h66 + i : 32'h0,
+                   $sformatf("COUNTER %0d %0d after a write", s, i));
+        write_reg(counter_addr(s, i), 32'h0);
+      end
     end
 
     // extent window
@@ -338,6 +345,7 @@ class registers_test extends lam_test;
       expect_reg(counter_addr(s, 14), 32'(env.sb.write_miss_errors[s]), $sformatf("slice %0d mem_write_err counter", s));
       expect_reg(counter_addr(s, 15), 32'(env.sb.writeback_errors[s]), $sformatf("slice %0d writeback_err counter", s));
       expect_reg(counter_addr(s, 16), 32'(env.sb.contained[s]), $sformatf("slice %0d contained counter", s));
+      for (int i = 22; i < 26; i++) expect_reg(counter_addr(s, i), 0, $sformatf("slice %0d pair counter %0d", s, i));
       expect_reg(s ? REG_FFLAGS1 : REG_FFLAGS0, 32'(lam_model_fflags(s)), $sformatf("FFLAGS%0d", s));
     end
   endtask
