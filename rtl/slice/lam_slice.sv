@@ -8,6 +8,7 @@ module lam_slice
     parameter bit LAM_ECC = 1'b1,
     parameter bit LAM_CAS128 = 1'b1,
     parameter bit LAM_BI = 1'b1,
+    parameter bit LAM_PAIR = 1'b1,
     parameter int unsigned LAM_CACHE_LINES = 256,
     parameter int unsigned LAM_SFILT_SETS = SFILT_SETS,
     parameter int unsigned SLICE_ID = 0
@@ -49,6 +50,14 @@ module lam_slice
     input  logic [ EXTENT_W-1:0] xtbl_slice_walk_extent,
     input  logic [NUM_HOSTS-1:0] xtbl_slice_walk_hosts,
     output logic                 slice_xtbl_walk_done,
+
+    // two-line operations
+    output logic                  slice_pair_vote_valid,
+    output lam_pair_vote_t        slice_pair_vote,
+    input  logic                  pair_slice_dec_valid,
+    input  lam_pair_dec_t         pair_slice_dec,
+    output logic                  slice_pair_final_valid,
+    output logic [PAIR_IDX_W-1:0] slice_pair_final_entry,
 
     // AXI4 manager
     output logic        axi_awvalid,
@@ -307,6 +316,19 @@ module lam_slice
   logic                                               pipe_evt_ecc_uncorr;
   logic                                               pipe_csr_err_valid;
   lam_err_rec_t                                       pipe_csr_err;
+
+  // PAIR HALVES AT RETIREMENT
+  logic                                               retire_park_valid;
+  logic            [ PAIR_IDX_W-1:0]                  retire_park_entry;
+  logic            [ RBUF_IDX_W-1:0]                  retire_park_rbuf;
+  lam_pair_vote_t                                     retire_park_vote;
+  lam_pair_out_e                                      retire_park_out;
+  logic                                               retire_park_final;
+  logic                                               retire_pair_final_valid;
+  logic            [ PAIR_IDX_W-1:0]                  retire_pair_final_entry;
+  logic                                               pipe_evt_pair_applied;
+  logic                                               pipe_evt_pair_failed;
+  logic                                               pipe_evt_pair_retry;
 
   // FLUSH
   logic            [CACHE_SET_W-1:0]                  flush_tag_scan_set;
@@ -851,6 +873,55 @@ module lam_slice
       .pipe_fflags              (pipe_fflags)
   );
 
+  // Retirement does not report pair halves yet.
+  assign retire_park_valid = 1'b0;
+  assign retire_park_entry = '0;
+  assign retire_park_rbuf = '0;
+  assign retire_park_vote = '0;
+  assign retire_park_out = PO_RETRY;
+  assign retire_park_final = 1'b0;
+  assign retire_pair_final_valid = 1'b0;
+  assign retire_pair_final_entry = '0;
+  assign pipe_evt_pair_applied = 1'b0;
+  assign pipe_evt_pair_failed = 1'b0;
+  assign pipe_evt_pair_retry = 1'b0;
+
+  // TWO-LINE OPERATIONS
+  if (LAM_PAIR) begin : gen_pair
+    logic unused_pair_inputs;
+
+    assign unused_pair_inputs = ^{pair_slice_dec_valid, pair_slice_dec, retire_park_valid,
+        retire_park_entry, retire_park_rbuf, retire_park_vote, retire_park_out, retire_park_final};
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slice_pair_final_valid <= 1'b0;
+      end else begin
+        slice_pair_final_valid <= retire_pair_final_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (retire_pair_final_valid) begin
+        slice_pair_final_entry <= retire_pair_final_entry;
+      end
+    end
+
+    assign slice_pair_vote_valid = 1'b0;
+    assign slice_pair_vote = '0;
+  end else begin : gen_no_pair
+    logic unused_pair_inputs;
+
+    assign unused_pair_inputs = ^{pair_slice_dec_valid, pair_slice_dec, retire_park_valid,
+        retire_park_entry, retire_park_rbuf, retire_park_vote, retire_park_out, retire_park_final,
+        retire_pair_final_valid, retire_pair_final_entry};
+
+    assign slice_pair_vote_valid = 1'b0;
+    assign slice_pair_vote = '0;
+    assign slice_pair_final_valid = 1'b0;
+    assign slice_pair_final_entry = '0;
+  end
+
   // ALU
   lam_alu #(
       .LAM_COMBINE(LAM_COMBINE),
@@ -1106,6 +1177,9 @@ module lam_slice
     evt.bi_stray = bi_evt_stray;
     evt.recall = sfilt_evt_recall;
     evt.grant_refused = pipe_evt_grant_refused;
+    evt.pair_applied = pipe_evt_pair_applied;
+    evt.pair_failed = pipe_evt_pair_failed;
+    evt.pair_retry = pipe_evt_pair_retry;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
