@@ -1,10 +1,10 @@
 Formal proofs
 =============
 
-We prove seven units with SymbiYosys at reduced sizes: the lock table, the
+We prove eight units with SymbiYosys at reduced sizes: the lock table, the
 multi-port FIFO behind its queues, the request buffer's free list, the host
 ports with the slice arbiter, the write slots of the memory manager, the
-snoop filter and the BI tracker. Each unit has a harness in ``formal/`` that drives the unit's inputs
+snoop filter, the BI tracker and the pair entries. Each unit has a harness in ``formal/`` that drives the unit's inputs
 freely within stated assumptions and keeps a shadow of what the unit must
 do. Each property is also written as a concurrent assertion in the unit's
 bound checker in ``rtl/chk/``, so every simulation checks it at the full
@@ -1324,6 +1324,69 @@ Not checked here:
   filter. The checker states the first, so the unit testbench and the
   top-level tests check it in simulation.
 
+Pair entries
+------------
+
+``formal/lam_pair_formal.sv`` instantiates ``lam_pair`` through its
+``ENTRIES`` parameter, at 4 entries and at the design's 32. The harness plays
+the slice arbiter and both slices. In each cycle it may take the offered
+entry and present any vote and any final report from each slice, within the
+assumptions below. It keeps a shadow of each use of an entry: whether the
+entry is held, each half's vote, withdrawal, decision and final report, and
+the pair's decision. Two yes votes decide a pair applied, and the first no
+vote decides it not applied with its class. A withdrawal decides it not
+applied for a retry when no vote of the same cycle decides it. For each half
+that voted yes in a decided pair and has not had its decision, the harness
+counts the cycles it has waited.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Property
+     - Statement
+     - Simulation assertions
+   * - Free-entry offer
+     - An entry is offered exactly when one is free, and the offer is the
+       lowest free entry.
+     - ``offer_any_free_a``, ``offer_lowest_a``, ``take_offered_a``
+   * - Decision after the pair is decided
+     - A decision names a held entry whose pair is decided, and goes to a
+       half that voted yes. Applied needs two yes votes, and a decision not
+       applied carries the class that decided the pair.
+     - ``decision_decided_a``, ``decision_to_yes_voter_a``,
+       ``applied_after_two_yes_a``, and ``decision_fields_a`` against the
+       entry's own stored decision
+   * - One decision per yes vote
+     - No half gets a second decision, and each half that is owed one gets
+       it within 4 cycles at 4 entries and within 32 at 32 entries. The
+       bounds are reached at 4 entries.
+     - ``decision_once_a``, ``decision_in_time_a``
+   * - Free after both finals
+     - The unit holds an entry exactly while the shadow does, so an entry
+       frees only in the cycle after both halves have reported final.
+     - ``free_after_finals_a``, ``finals_free_a``
+
+For the induction step the harness asserts that the unit's votes, finals and
+decision of each held entry match the shadow, that a decision is pending or
+in the output register exactly while it is owed, and that the arbiter's mask
+is empty or covers every entry from its next place upward. The cycles that a
+pending decision has waited, plus its distance from that place, are at most
+one less than the number of entries, which gives the bound.
+
+The harness assumes of the slices and the arbiter that the arbiter takes only
+an offered entry, and that each half votes yes or no at most once, to a held
+entry and before its final report, withdraws at most once and only after a
+yes vote, and reports final once, after its decision if it voted yes. A yes
+vote and the final report of the same half never come in one cycle. A half
+may report final without a vote, as a READ half does. ``lam_pair_chk``
+asserts each of these as ``vote_live_a``, ``one_vote_a``,
+``withdraw_after_yes_a``, ``yes_before_final_a``, ``final_once_a`` and
+``final_after_decision_a``, so every simulation checks them.
+
+Not proved here: that the slices keep these rules, and that the arbiter takes
+the entry it was offered into both halves' requests.
+
 Running
 -------
 
@@ -1488,6 +1551,21 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
      - Cover, 10 of 10 within 9 cycles
      - 15 s
      - 5 s
+   * - ``lam_pair`` ``prove``
+     - Pair entries, 4 entries
+     - Induction, k = 1
+     - 0 s
+     - 0 s
+   * - ``lam_pair`` ``prove_full``
+     - Pair entries, 32 entries
+     - Induction, k = 1
+     - 7 s
+     - 8 s
+   * - ``lam_pair`` ``cover``
+     - Pair entries, 4 entries
+     - Cover, 7 of 7 within 16 cycles
+     - 1 s
+     - 1 s
 
 The times are from one run of ``make formal`` on the shared 8-core machine
 while other jobs kept its load between 15 and 45, so the wall times are
@@ -1522,6 +1600,10 @@ to two at a time beside simulations. All passed, and the cover counts in the
 table are from that run. The wall times were 2, 4, 36, 29 and 3 s for
 ``lam_bi_trk`` in the table's order, and 541, 19, 147 and 148 s for
 ``lam_hport``. The times in the table are from the earlier runs.
+
+The three rows of ``lam_pair`` are from one run of those tasks alone with the
+commands of ``make formal``, one at a time, at a load near 7. The whole
+``lam_pair`` unit adds about 10 s of processor time to ``make formal``.
 
 When these assertions were first bound, ``make test`` on the default build
 (seed 1) passed 63 of 64 runs. The one failure, ``lock_set_full`` (now

@@ -25,6 +25,8 @@ module lam_pair_chk
     input logic          [ENTRIES-1:0][NUM_SLICES-1:0] final_q
 );
 
+  localparam int unsigned AGE_W = $clog2(ENTRIES + 2);
+
   default clocking @(posedge clk);
   endclocking
 
@@ -38,6 +40,8 @@ module lam_pair_chk
   logic [NUM_SLICES-1:0][ENTRIES-1:0] voted_q;
   logic [NUM_SLICES-1:0][ENTRIES-1:0] withdrew_q;
   logic [NUM_SLICES-1:0][ENTRIES-1:0] sent_q;
+  logic [NUM_SLICES-1:0][ENTRIES-1:0] owed;  // decided, voted yes, no decision yet
+  logic [NUM_SLICES-1:0][ENTRIES-1:0][AGE_W-1:0] owed_age_q;
   logic [   ENTRIES-1:0]              freeing;
   logic [   ENTRIES-1:0]              lowest_free;
 
@@ -55,6 +59,31 @@ module lam_pair_chk
       freeing[entry] = valid_q[entry] && (final_all == '1);
     end
     lowest_free = ~valid_q & (valid_q + 1'b1);
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        owed[slice][entry] = valid_q[entry] && decided_q[entry] && yes_q[entry][slice]
+            && !sent_q[slice][entry];
+      end
+    end
+  end
+
+  // Cycles that each owed decision has waited, up to and including the
+  // cycle in which it is sent.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_age_q <= '0;
+    end else begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if (owed[slice][entry] && !(pair_slice_dec_valid[slice]
+              && (pair_slice_dec[slice].entry == PAIR_IDX_W'(entry)))) begin
+            owed_age_q[slice][entry] <= owed_age_q[slice][entry] + 1'b1;
+          end else begin
+            owed_age_q[slice][entry] <= '0;
+          end
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -160,6 +189,13 @@ module lam_pair_chk
     applied_after_two_yes_a :
     assert property (pair_slice_dec_valid[slice] && pair_slice_dec[slice].applied
         |-> yes_q[pair_slice_dec[slice].entry] == '1);
+
+    // Round robin over the entries sends each owed decision within ENTRIES
+    // cycles of the vote that decided it, so every yes vote gets one.
+    for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_owed
+      decision_in_time_a :
+      assert property (int'(owed_age_q[slice][entry]) <= ENTRIES);
+    end
 
     decision_fields_a :
     assert property (pair_slice_dec_valid[slice]
