@@ -700,7 +700,10 @@ module lam_flush
     slice_csr_trace.status,
     slice_csr_trace.miss,
     slice_csr_trace.poison,
-    slice_csr_trace.grant
+    slice_csr_trace.grant,
+    slice_csr_trace.pair,
+    slice_csr_trace.pair_entry,
+    slice_csr_trace.applied
   };
 
 endmodule
