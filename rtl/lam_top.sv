@@ -67,20 +67,6 @@ module lam_top
     output logic irq
 );
 
-  // PAIR ENTRIES
-  // Stand-in for the build option and the pair unit until that unit is
-  // wired: one entry is always offered.
-  localparam bit LAM_PAIR = 1'b1;
-
-  logic                  pair_sarb_free;
-  logic [PAIR_IDX_W-1:0] pair_sarb_entry;
-  logic                  sarb_pair_take;
-  logic                  unused_pair_take;
-
-  assign pair_sarb_free   = 1'b1;
-  assign pair_sarb_entry  = '0;
-  assign unused_pair_take = sarb_pair_take;
-
   // RESET
   logic rst_sync_n;
 
@@ -167,6 +153,17 @@ module lam_top
   logic           [NUM_SLICES-1:0]                                 slice_csr_fflags_valid;
   lam_fflags_t    [NUM_SLICES-1:0]                                 slice_csr_fflags;
   logic           [NUM_SLICES-1:0]                                 slice_csr_contained;
+
+  // PAIR ENTRIES
+  logic                                                            pair_sarb_free;
+  logic           [PAIR_IDX_W-1:0]                                 pair_sarb_entry;
+  logic                                                            sarb_pair_take;
+  logic           [NUM_SLICES-1:0]                                 slice_pair_vote_valid;
+  lam_pair_vote_t [NUM_SLICES-1:0]                                 slice_pair_vote;
+  logic           [NUM_SLICES-1:0]                                 pair_slice_dec_valid;
+  lam_pair_dec_t  [NUM_SLICES-1:0]                                 pair_slice_dec;
+  logic           [NUM_SLICES-1:0]                                 slice_pair_final_valid;
+  logic           [NUM_SLICES-1:0][  PAIR_IDX_W-1:0]               slice_pair_final_entry;
 
   // RESPONSE ROUTING
   // Each slice response and each request-buffer free is steered to the port
@@ -273,6 +270,34 @@ module lam_top
       .sarb_pair_take          (sarb_pair_take)
   );
 
+  // PAIR ENTRIES
+  // Without LAM_PAIR no entry is ever offered, so no pair is admitted and
+  // the slices see no decision.
+  if (LAM_PAIR) begin : gen_pair
+    lam_pair pair_unit (
+        .clk                   (clk),
+        .rst_n                 (rst_sync_n),
+        .pair_sarb_free        (pair_sarb_free),
+        .pair_sarb_entry       (pair_sarb_entry),
+        .sarb_pair_take        (sarb_pair_take),
+        .slice_pair_vote_valid (slice_pair_vote_valid),
+        .slice_pair_vote       (slice_pair_vote),
+        .pair_slice_dec_valid  (pair_slice_dec_valid),
+        .pair_slice_dec        (pair_slice_dec),
+        .slice_pair_final_valid(slice_pair_final_valid),
+        .slice_pair_final_entry(slice_pair_final_entry)
+    );
+  end else begin : gen_no_pair
+    logic unused_pair;
+
+    assign unused_pair = ^{sarb_pair_take, slice_pair_vote_valid, slice_pair_vote,
+        slice_pair_final_valid, slice_pair_final_entry};
+    assign pair_sarb_free = 1'b0;
+    assign pair_sarb_entry = '0;
+    assign pair_slice_dec_valid = '0;
+    assign pair_slice_dec = '0;
+  end
+
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_sarb_extent
     assign sarb_xtbl_extent[slice] = sarb_slice_req[slice].req.addr[EXTENT_LSB+:EXTENT_W];
   end
@@ -359,6 +384,7 @@ module lam_top
         .LAM_ECC        (LAM_ECC),
         .LAM_CAS128     (LAM_CAS128),
         .LAM_BI         (LAM_BI),
+        .LAM_PAIR       (LAM_PAIR),
         .LAM_CACHE_LINES(LAM_CACHE_LINES),
         .LAM_SFILT_SETS (LAM_SFILT_SETS),
         .SLICE_ID       (slice)
@@ -415,7 +441,13 @@ module lam_top
         .slice_csr_contained     (slice_csr_contained[slice]),
         .csr_slice_bi_timeout    (csr_slice_bi_timeout),
         .csr_slice_unresp        (csr_slice_unresp),
-        .slice_csr_bi_timeout    (slice_csr_bi_timeout[slice])
+        .slice_csr_bi_timeout    (slice_csr_bi_timeout[slice]),
+        .slice_pair_vote_valid   (slice_pair_vote_valid[slice]),
+        .slice_pair_vote         (slice_pair_vote[slice]),
+        .pair_slice_dec_valid    (pair_slice_dec_valid[slice]),
+        .pair_slice_dec          (pair_slice_dec[slice]),
+        .slice_pair_final_valid  (slice_pair_final_valid[slice]),
+        .slice_pair_final_entry  (slice_pair_final_entry[slice])
     );
   end
 
