@@ -1,7 +1,9 @@
 // Assertions across the front end and the slices, bound into lam_top.
 module lam_top_chk
   import lam_pkg::*;
-(
+#(
+    parameter bit LAM_PAIR = 1'b1
+) (
     input logic clk,
     input logic rst_sync_n,
 
@@ -19,7 +21,12 @@ module lam_top_chk
     input logic       [NUM_SLICES-1:0][NUM_HOSTS-1:0] slice_hport_bi_valid,
     input logic       [NUM_SLICES-1:0][NUM_HOSTS-1:0] hport_slice_bi_ready,
     input logic       [NUM_SLICES-1:0][NUM_HOSTS-1:0] hport_slice_bi_ack_valid,
-    input lam_bi_id_t [NUM_SLICES-1:0][NUM_HOSTS-1:0] hport_slice_bi_ack
+    input lam_bi_id_t [NUM_SLICES-1:0][NUM_HOSTS-1:0] hport_slice_bi_ack,
+
+    input logic                                  sarb_pair_take,
+    input logic           [      PAIR_IDX_W-1:0] pair_sarb_entry,
+    input logic           [      NUM_SLICES-1:0] sarb_slice_valid,
+    input lam_slice_req_t [      NUM_SLICES-1:0] sarb_slice_req
 );
 
   localparam int unsigned SHARED_ENTRIES = RBUF_ENTRIES - NUM_HOSTS * HOST_RESERVE;
@@ -145,9 +152,49 @@ module lam_top_chk
     end
   end
 
+  // TWO-LINE OPERATIONS
+  // An admitted pair loads both Arbitrate registers with its halves and the
+  // entry that was offered. Without LAM_PAIR every message with pair set is
+  // a request error.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_pair_slice
+    if (LAM_PAIR) begin : gen_pair
+      take_loads_half_a :
+      assert property (disable iff (!rst_sync_n) sarb_pair_take
+          |=> sarb_slice_valid[slice] && sarb_slice_req[slice].req.pair
+          && !sarb_slice_req[slice].pair_err
+          && (sarb_slice_req[slice].req.addr[SLICE_BIT] == 1'(slice))
+          && (sarb_slice_req[slice].pair_entry == $past(pair_sarb_entry)));
+
+      applied_only_pair_a :
+      assert property (disable iff (!rst_sync_n) slice_hport_rsp_valid[slice]
+          && slice_hport_rsp[slice].rsp.applied |-> slice_hport_rsp[slice].rsp.pair);
+    end else begin : gen_no_pair
+      no_admitted_half_a :
+      assert property (disable iff (!rst_sync_n) sarb_slice_valid[slice]
+          && sarb_slice_req[slice].req.pair |-> sarb_slice_req[slice].pair_err);
+
+      pair_request_error_a :
+      assert property (disable iff (!rst_sync_n) slice_hport_rsp_valid[slice]
+          && slice_hport_rsp[slice].rsp.pair
+          |-> (slice_hport_rsp[slice].rsp.status == ST_REQUEST_ERR)
+          && !slice_hport_rsp[slice].rsp.applied);
+    end
+  end
+
+  // Both halves of one pair come from one host with one tag.
+  if (LAM_PAIR) begin : gen_pair_halves
+    halves_match_a :
+    assert property (disable iff (!rst_sync_n) sarb_pair_take
+        |=> (sarb_slice_req[0].host == sarb_slice_req[1].host)
+        && (sarb_slice_req[0].req.tag == sarb_slice_req[1].req.tag)
+        && (sarb_slice_req[0].req.op == sarb_slice_req[1].req.op));
+  end
+
 endmodule
 
-bind lam_top lam_top_chk top_chk (
+bind lam_top lam_top_chk #(
+    .LAM_PAIR(LAM_PAIR)
+) top_chk (
     .clk                     (clk),
     .rst_sync_n              (rst_sync_n),
     .host_req_ready          (host_req_ready),
@@ -162,5 +209,9 @@ bind lam_top lam_top_chk top_chk (
     .slice_hport_bi_valid    (slice_hport_bi_valid),
     .hport_slice_bi_ready    (hport_slice_bi_ready),
     .hport_slice_bi_ack_valid(hport_slice_bi_ack_valid),
-    .hport_slice_bi_ack      (hport_slice_bi_ack)
+    .hport_slice_bi_ack      (hport_slice_bi_ack),
+    .sarb_pair_take          (sarb_pair_take),
+    .pair_sarb_entry         (pair_sarb_entry),
+    .sarb_slice_valid        (sarb_slice_valid),
+    .sarb_slice_req          (sarb_slice_req)
 );
