@@ -8,10 +8,10 @@ module lam_pair_formal
 ) (
     input logic clk,
 
-    input logic                                       take,
-    input logic           [NUM_SLICES-1:0]            vote_valid,
-    input lam_pair_vote_t [NUM_SLICES-1:0]            vote,
-    input logic           [NUM_SLICES-1:0]            final_valid,
+    input logic                                            take,
+    input logic           [NUM_SLICES-1:0]                 vote_valid,
+    input lam_pair_vote_t [NUM_SLICES-1:0]                 vote,
+    input logic           [NUM_SLICES-1:0]                 final_valid,
     input logic           [NUM_SLICES-1:0][PAIR_IDX_W-1:0] final_entry
 );
 
@@ -25,10 +25,10 @@ module lam_pair_formal
   assign rst_n = started_q;
 
   // PAIR ENTRIES
-  logic                                  free;
-  logic          [      PAIR_IDX_W-1:0]  offer;
-  logic          [      NUM_SLICES-1:0]  dec_valid;
-  lam_pair_dec_t [      NUM_SLICES-1:0]  dec;
+  logic                           free;
+  logic          [PAIR_IDX_W-1:0] offer;
+  logic          [NUM_SLICES-1:0] dec_valid;
+  lam_pair_dec_t [NUM_SLICES-1:0] dec;
 
   lam_pair #(
       .ENTRIES(ENTRIES)
@@ -52,23 +52,23 @@ module lam_pair_formal
   // decided applied by two yes votes and not applied by the first no vote,
   // or by a withdrawal while no vote of its cycle decides it. Per half that
   // is owed a decision, the cycles it has waited.
-  logic          [ENTRIES-1:0]                 held_q;
-  logic          [ENTRIES-1:0][NUM_SLICES-1:0] yes_q;
-  logic          [ENTRIES-1:0][NUM_SLICES-1:0] no_q;
-  logic          [ENTRIES-1:0][NUM_SLICES-1:0] withdrew_q;
-  logic          [ENTRIES-1:0][NUM_SLICES-1:0] sent_q;
-  logic          [ENTRIES-1:0][NUM_SLICES-1:0] final_q;
-  logic          [ENTRIES-1:0]                 decided_q;
-  logic          [ENTRIES-1:0]                 applied_q;
-  lam_pair_cls_e [ENTRIES-1:0]                 cls_q;
-  logic          [ENTRIES-1:0][NUM_SLICES-1:0] owed;
+  logic          [ENTRIES-1:0]                            held_q;
+  logic          [ENTRIES-1:0][NUM_SLICES-1:0]            yes_q;
+  logic          [ENTRIES-1:0][NUM_SLICES-1:0]            no_q;
+  logic          [ENTRIES-1:0][NUM_SLICES-1:0]            withdrew_q;
+  logic          [ENTRIES-1:0][NUM_SLICES-1:0]            sent_q;
+  logic          [ENTRIES-1:0][NUM_SLICES-1:0]            final_q;
+  logic          [ENTRIES-1:0]                            decided_q;
+  logic          [ENTRIES-1:0]                            applied_q;
+  lam_pair_cls_e [ENTRIES-1:0]                            cls_q;
+  logic          [ENTRIES-1:0][NUM_SLICES-1:0]            owed;
   logic          [ENTRIES-1:0][NUM_SLICES-1:0][AGE_W-1:0] age_q;
 
-  logic [ENTRIES-1:0][NUM_SLICES-1:0] yes_in;
-  logic [ENTRIES-1:0][NUM_SLICES-1:0] no_in;
-  logic [ENTRIES-1:0][NUM_SLICES-1:0] withdraw_in;
-  logic [ENTRIES-1:0][NUM_SLICES-1:0] final_in;
-  logic [ENTRIES-1:0][NUM_SLICES-1:0] dec_in;
+  logic          [ENTRIES-1:0][NUM_SLICES-1:0]            yes_in;
+  logic          [ENTRIES-1:0][NUM_SLICES-1:0]            no_in;
+  logic          [ENTRIES-1:0][NUM_SLICES-1:0]            withdraw_in;
+  logic          [ENTRIES-1:0][NUM_SLICES-1:0]            final_in;
+  logic          [ENTRIES-1:0][NUM_SLICES-1:0]            dec_in;
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin

@@ -7,14 +7,14 @@ module lam_pair_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                                       pair_sarb_free,
-    input logic           [      PAIR_IDX_W-1:0]      pair_sarb_entry,
-    input logic                                       sarb_pair_take,
-    input logic           [      NUM_SLICES-1:0]      slice_pair_vote_valid,
-    input lam_pair_vote_t [      NUM_SLICES-1:0]      slice_pair_vote,
-    input logic           [      NUM_SLICES-1:0]      pair_slice_dec_valid,
-    input lam_pair_dec_t  [      NUM_SLICES-1:0]      pair_slice_dec,
-    input logic           [      NUM_SLICES-1:0]      slice_pair_final_valid,
+    input logic                                            pair_sarb_free,
+    input logic           [PAIR_IDX_W-1:0]                 pair_sarb_entry,
+    input logic                                            sarb_pair_take,
+    input logic           [NUM_SLICES-1:0]                 slice_pair_vote_valid,
+    input lam_pair_vote_t [NUM_SLICES-1:0]                 slice_pair_vote,
+    input logic           [NUM_SLICES-1:0]                 pair_slice_dec_valid,
+    input lam_pair_dec_t  [NUM_SLICES-1:0]                 pair_slice_dec,
+    input logic           [NUM_SLICES-1:0]                 slice_pair_final_valid,
     input logic           [NUM_SLICES-1:0][PAIR_IDX_W-1:0] slice_pair_final_entry,
 
     input logic          [ENTRIES-1:0]                 valid_q,
@@ -37,13 +37,13 @@ module lam_pair_chk
   // clears the entry's bits. Every $past below reads a module-level signal,
   // because the coverage simulator resolves one declared in a generate loop
   // to the first iteration's copy.
-  logic [NUM_SLICES-1:0][ENTRIES-1:0] voted_q;
-  logic [NUM_SLICES-1:0][ENTRIES-1:0] withdrew_q;
-  logic [NUM_SLICES-1:0][ENTRIES-1:0] sent_q;
-  logic [NUM_SLICES-1:0][ENTRIES-1:0] owed;  // decided, voted yes, no decision yet
+  logic [NUM_SLICES-1:0][ENTRIES-1:0]            voted_q;
+  logic [NUM_SLICES-1:0][ENTRIES-1:0]            withdrew_q;
+  logic [NUM_SLICES-1:0][ENTRIES-1:0]            sent_q;
+  logic [NUM_SLICES-1:0][ENTRIES-1:0]            owed;  // decided, voted yes, no decision yet
   logic [NUM_SLICES-1:0][ENTRIES-1:0][AGE_W-1:0] owed_age_q;
-  logic [   ENTRIES-1:0]              freeing;
-  logic [   ENTRIES-1:0]              lowest_free;
+  logic [   ENTRIES-1:0]                         freeing;
+  logic [   ENTRIES-1:0]                         lowest_free;
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin

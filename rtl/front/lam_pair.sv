@@ -2,7 +2,7 @@
 module lam_pair
   import lam_pkg::*;
 #(
-    parameter int unsigned ENTRIES = PAIR_ENTRIES,
+    parameter  int unsigned ENTRIES = PAIR_ENTRIES,
     localparam int unsigned INDEX_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
 ) (
     input logic clk,
@@ -37,32 +37,32 @@ module lam_pair
   endfunction
 
   // ENTRY STATE
-  logic          [ENTRIES-1:0]                 valid_q;
-  logic          [ENTRIES-1:0][NUM_SLICES-1:0] yes_q;  // half voted yes
-  logic          [ENTRIES-1:0]                 decided_q;
-  logic          [ENTRIES-1:0]                 applied_q;
-  lam_pair_cls_e [ENTRIES-1:0]                 cls_q;
-  logic          [ENTRIES-1:0][NUM_SLICES-1:0] final_q;  // half reported its final slot
-  logic          [NUM_SLICES-1:0][ENTRIES-1:0] pending_q;  // decision to send to the half
+  logic          [   ENTRIES-1:0]                 valid_q;
+  logic          [   ENTRIES-1:0][NUM_SLICES-1:0] yes_q;  // half voted yes
+  logic          [   ENTRIES-1:0]                 decided_q;
+  logic          [   ENTRIES-1:0]                 applied_q;
+  lam_pair_cls_e [   ENTRIES-1:0]                 cls_q;
+  logic          [   ENTRIES-1:0][NUM_SLICES-1:0] final_q;  // half reported its final slot
+  logic          [NUM_SLICES-1:0][   ENTRIES-1:0] pending_q;  // decision to send to the half
 
-  logic          [PAIR_IDX_W-1:0]              offer_q;
-  logic                                        offer_valid_q;
+  logic          [PAIR_IDX_W-1:0]                 offer_q;
+  logic                                           offer_valid_q;
 
-  logic          [NUM_SLICES-1:0][ENTRIES-1:0] pending_set;
-  logic          [NUM_SLICES-1:0][ENTRIES-1:0] picked;
-  logic          [   ENTRIES-1:0]              kept;  // still held after this cycle's finals
+  logic          [NUM_SLICES-1:0][   ENTRIES-1:0] pending_set;
+  logic          [NUM_SLICES-1:0][   ENTRIES-1:0] picked;
+  logic          [   ENTRIES-1:0]                 kept;  // still held after this cycle's finals
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_entry
-    logic                  taken;
-    logic [NUM_SLICES-1:0] yes_in;
-    logic [NUM_SLICES-1:0] no_in;
-    logic [NUM_SLICES-1:0] withdraw_in;
-    logic [NUM_SLICES-1:0] final_in;
-    logic [NUM_SLICES-1:0] yes_all;
-    logic [NUM_SLICES-1:0] final_all;
-    logic                  decide;
-    logic                  decide_applied;
-    lam_pair_cls_e         decide_cls;
+    logic                           taken;
+    logic          [NUM_SLICES-1:0] yes_in;
+    logic          [NUM_SLICES-1:0] no_in;
+    logic          [NUM_SLICES-1:0] withdraw_in;
+    logic          [NUM_SLICES-1:0] final_in;
+    logic          [NUM_SLICES-1:0] yes_all;
+    logic          [NUM_SLICES-1:0] final_all;
+    logic                           decide;
+    logic                           decide_applied;
+    lam_pair_cls_e                  decide_cls;
 
     assign taken = sarb_pair_take && (offer_q == PAIR_IDX_W'(entry));
 
@@ -78,7 +78,7 @@ module lam_pair
           && (slice_pair_final_entry[slice] == PAIR_IDX_W'(entry));
     end
 
-    assign yes_all   = yes_q[entry] | yes_in;
+    assign yes_all = yes_q[entry] | yes_in;
     assign final_all = final_q[entry] | final_in;
 
     // DECISION
@@ -101,8 +101,8 @@ module lam_pair
     end
 
     for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_pending
-      assign pending_set[slice][entry] = decide ? yes_all[slice]
-                                                : (valid_q[entry] && decided_q[entry] && yes_in[slice]);
+      assign pending_set[slice][entry] =
+          decide ? yes_all[slice] : (valid_q[entry] && decided_q[entry] && yes_in[slice]);
     end
 
     assign kept[entry] = valid_q[entry] && (final_all != '1);
