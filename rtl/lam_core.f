@@ -37,6 +37,7 @@ slice/lam_lcache_tag.sv
 slice/lam_lcache_miss.sv
 slice/lam_lcache_ready.sv
 slice/lam_lcache_issue.sv
+slice/lam_pair_park.sv
 slice/lam_lcache_pipe.sv
 slice/lam_lcache_retire.sv
 slice/lam_flush.sv

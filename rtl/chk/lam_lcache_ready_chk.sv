@@ -5,15 +5,16 @@ module lam_lcache_ready_chk
 #(
     parameter int unsigned WAIT_STAGES = 4,
     parameter int unsigned PASS_MAX = 3,
-    parameter int unsigned WRITE_PORTS = 4
+    parameter int unsigned WRITE_PORTS = 4,
+    parameter int unsigned PUSH_PORTS = 6
 ) (
     // Whole records come in, and only some of their fields are checked.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                         clk,
     input logic                         rst_n,
-    input logic       [            4:0] ready_push,
-    input lam_ready_t [            4:0] ready_push_data,
-    input logic       [            4:0] fifo_push,
+    input logic       [ PUSH_PORTS-1:0] ready_push,
+    input lam_ready_t [ PUSH_PORTS-1:0] ready_push_data,
+    input logic       [ PUSH_PORTS-1:0] fifo_push,
     input logic       [WRITE_PORTS-1:0] write_push,
     input logic                         fifo_valid,
     input logic                         write_valid,
@@ -37,6 +38,12 @@ module lam_lcache_ready_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  logic [WRITE_PORTS-1:0] pair_push;
+
+  for (genvar port = 0; port < WRITE_PORTS; port++) begin : gen_pair_push
+    assign pair_push[port] = ready_push_data[port].owner.kind.pair;
+  end
+
   default clocking @(posedge clk);
   endclocking
 
@@ -51,7 +58,7 @@ module lam_lcache_ready_chk
     end
 
     // The last stage's owner may issue and hand its lock over in one cycle.
-    for (genvar port = 0; port < 5; port++) begin : gen_port
+    for (genvar port = 0; port < PUSH_PORTS; port++) begin : gen_port
       if (!((port == 4) && (first == WAIT_STAGES - 1))) begin : gen_not_own
         push_not_waiting_a :
         assert property (!(ready_push[port] && wait_valid_q[first]
@@ -80,13 +87,13 @@ module lam_lcache_ready_chk
 
   // WRITE QUEUE
   // Request writes wait in the write queue and every other owner in the
-  // FIFO, so the FIFO head never waits for a write slot. An EVICT needs no
-  // cache entry.
-  for (genvar port = 0; port < 5; port++) begin : gen_route
+  // FIFO, so the FIFO head never waits for a write slot. An EVICT and a
+  // pair half whose way wait ended need no cache entry.
+  for (genvar port = 0; port < PUSH_PORTS; port++) begin : gen_route
     fifo_holds_cached_a :
     assert property (fifo_push[port] |->
-        (ready_push_data[port].owner.cached || (ready_push_data[port].owner.kind.cls == CL_EVICT))
-        && !ready_push_data[port].poison_wb);
+        (ready_push_data[port].owner.cached || (ready_push_data[port].owner.kind.cls == CL_EVICT)
+        || ready_push_data[port].owner.kind.pair) && !ready_push_data[port].poison_wb);
 
     if (port < WRITE_PORTS) begin : gen_write
       arrival_routed_once_a :
@@ -94,6 +101,12 @@ module lam_lcache_ready_chk
           && !(fifo_push[port] && write_push[port]));
     end
   end
+
+  park_push_pair_a :
+  assert property (ready_push[5] |-> ready_push_data[5].owner.kind.pair && fifo_push[5]);
+
+  write_queue_no_pair_a :
+  assert property (write_push != '0 |-> !(|(write_push & pair_push)));
 
   wait_line_cached_a :
   assert property (ready_push[4] |-> ready_push_data[4].owner.cached
@@ -145,7 +158,8 @@ endmodule
 bind lam_lcache_ready lam_lcache_ready_chk #(
     .WAIT_STAGES(WAIT_STAGES),
     .PASS_MAX   (PASS_MAX),
-    .WRITE_PORTS(WRITE_PORTS)
+    .WRITE_PORTS(WRITE_PORTS),
+    .PUSH_PORTS (PUSH_PORTS)
 ) ready_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),

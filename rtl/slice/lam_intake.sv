@@ -6,7 +6,8 @@ module lam_intake
     parameter bit LAM_COMBINE = 1'b1,
     parameter bit LAM_HALF = 1'b1,
     parameter bit LAM_CAS128 = 1'b1,
-    parameter bit LAM_BI = 1'b1
+    parameter bit LAM_BI = 1'b1,
+    parameter bit LAM_PAIR = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +28,8 @@ module lam_intake
     input  logic         [RBUF_IDX_W-1:0] rbuf_intake_idx,
     output logic                          intake_rbuf_alloc,
     output lam_payload_t                  intake_rbuf_payload,
+    output logic                          intake_rbuf_pair_valid,
+    output logic         [PAIR_IDX_W-1:0] intake_rbuf_pair_entry,
 
     // lock table, intake 2
     output logic                             intake_lock_valid,
@@ -94,6 +97,7 @@ module lam_intake
     output logic         intake_evt_access_err,
     output logic         intake_evt_request_err,
     output logic         intake_evt_lock_full,
+    output logic         intake_evt_pair_admitted,
     output logic         intake_err_valid,
     output lam_err_rec_t intake_err
 );
@@ -106,6 +110,7 @@ module lam_intake
     lam_kind_t              kind;
     logic [LINE_ADDR_W-1:0] line;
     lam_lock_rows_t         lock_rows;
+    logic                   pair_err;     // failed the port's pair checks
     logic                   decode_err;
     logic                   request_err;
     logic                   atomic;
@@ -158,7 +163,7 @@ module lam_intake
   endfunction
 
   function automatic lam_kind_t kind_of(lam_op_e op, lam_etype_e etype, logic poison,
-                                        logic [MASK_W-1:0] mask);
+                                        logic [MASK_W-1:0] mask, logic pair);
     lam_kind_t kind;
     if (op == OP_READ) begin
       kind.cls = CL_READ;
@@ -185,7 +190,7 @@ module lam_intake
     end
     kind.poison = poison;
     kind.full   = &mask;
-    kind.pair   = 1'b0;
+    kind.pair   = pair && (kind.cls inside {CL_WRITE, CL_FETCH});
     return kind;
   endfunction
 
@@ -203,6 +208,8 @@ module lam_intake
   logic [LINE_OFFSET_W-1:0] offset_low;
   logic misaligned;
   logic request_err;
+  logic pair_err;
+  logic admitted_half;
 
   assign req = sarb_slice_req.req;
   // While the extent walk waits for the filter's read port, no request is
@@ -218,20 +225,25 @@ module lam_intake
   assign whole_mask = mask_whole(req.mask, size_log2);
   assign offset_low = req.addr[LINE_OFFSET_W-1:0] & ((LINE_OFFSET_W'(1) << size_log2) - 1'b1);
   assign misaligned = fetching && (offset_low != '0);
-  assign request_err = !legal || misaligned || (posted && !whole_mask)
+  // A message that failed the port's pair checks is a request error whatever
+  // its address or opcode. Without LAM_PAIR every message with pair set is.
+  assign pair_err = sarb_slice_req.pair_err || (req.pair && !LAM_PAIR);
+  assign admitted_half = req.pair && !pair_err;
+  assign request_err = pair_err || !legal || misaligned || (posted && !whole_mask)
       || (req.poison && !(req.op inside {OP_READ, OP_READ_S, OP_EVICT, OP_WRITE, OP_FLUSH}));
 
   always_comb begin
     incoming.host = sarb_slice_req.host;
     incoming.rbuf = rbuf_intake_idx;
     incoming.addr = req.addr;
-    incoming.kind = kind_of(req.op, req.etype, req.poison, req.mask);
+    incoming.kind = kind_of(req.op, req.etype, req.poison, req.mask, admitted_half);
     incoming.line = req.addr[POOL_ADDR_W-1:LINE_OFFSET_W];
     incoming.lock_rows = lock_rows_of(incoming.line);
+    incoming.pair_err = pair_err;
     incoming.decode_err = (req.addr[ADDR_W-1:POOL_ADDR_W] != '0);
     incoming.request_err = request_err;
     incoming.atomic = fetching || posted;
-    incoming.flush = (req.op == OP_FLUSH);
+    incoming.flush = (req.op == OP_FLUSH) && !pair_err;
     incoming.ext_held = 1'b0;
     incoming.ext = '0;
   end
@@ -250,6 +262,8 @@ module lam_intake
           mask: req.mask,
           data: req.data
       };
+  assign intake_rbuf_pair_valid = admitted_half;
+  assign intake_rbuf_pair_entry = sarb_slice_req.pair_entry;
 
   assign slice_xtbl_lookup_valid = accept;
   assign slice_xtbl_lookup_extent = req.addr[POOL_ADDR_W-1:EXTENT_LSB];
@@ -282,7 +296,9 @@ module lam_intake
   // A FLUSH has no request or extent check. It takes no lock and leaves the
   // intake stages here, and lam_flush completes it.
   always_comb begin
-    if (i2_q.decode_err) begin
+    if (i2_q.pair_err) begin
+      i2_status = ST_REQUEST_ERR;
+    end else if (i2_q.decode_err) begin
       i2_status = ST_DECODE_ERR;
     end else if (i2_q.flush) begin
       i2_status = ST_OK;
@@ -472,6 +488,7 @@ module lam_intake
 
   assign intake_err_valid = i2_advance && (i2_status != ST_OK);
   assign intake_evt_request = accept;
+  assign intake_evt_pair_admitted = accept && admitted_half;
   assign intake_evt_decode_err = i2_advance && (i2_status == ST_DECODE_ERR);
   assign intake_evt_access_err = i2_advance && (i2_status == ST_ACCESS_ERR);
   assign intake_evt_request_err = i2_advance && (i2_status == ST_REQUEST_ERR);

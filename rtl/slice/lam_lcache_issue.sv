@@ -2,7 +2,9 @@
 module lam_lcache_issue
   import lam_pkg::*;
   import lam_lcache_pkg::*;
-(
+#(
+    parameter bit LAM_PAIR = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -16,6 +18,8 @@ module lam_lcache_issue
     input logic       lock_release_route_blocked,
     input logic       miss_issue_ready_valid,
     input lam_ready_t miss_issue_ready,
+    input logic       park_issue_ready_valid,
+    input lam_owner_t park_issue_ready,
 
     // error slots
     input  logic          intake_issue_err_valid,
@@ -80,6 +84,21 @@ module lam_lcache_issue
     output logic                  issue_rbuf_hold_valid,
     output logic [RBUF_IDX_W-1:0] issue_rbuf_hold_idx,
 
+    // pair control of the request read with the host, and of the error slot
+    input  logic                                    rbuf_issue_pair,
+    input  logic                   [PAIR_IDX_W-1:0] rbuf_issue_pair_entry,
+    input  logic                                    rbuf_issue_decided,
+    input  logic                                    rbuf_issue_applied,
+    input  lam_pair_out_e                           rbuf_issue_pair_out,
+    output logic                   [RBUF_IDX_W-1:0] issue_rbuf_err_idx,
+    input  logic                                    rbuf_issue_err_pair,
+    input  logic                   [PAIR_IDX_W-1:0] rbuf_issue_err_pair_entry,
+
+    // probe issued, its owner parked until the pair is decided
+    output logic                  issue_park_valid,
+    output logic [PAIR_IDX_W-1:0] issue_park_entry,
+    output lam_owner_t            issue_park_owner,
+
     // four-stage producers in D1 to D3
     input logic [2:0]                  pipe_issue_fp_valid,
     input logic [2:0][CACHE_IDX_W-1:0] pipe_issue_fp_entry,
@@ -123,6 +142,8 @@ module lam_lcache_issue
       .lock_release_route_blocked  (lock_release_route_blocked),
       .miss_issue_ready_valid      (miss_issue_ready_valid),
       .miss_issue_ready            (miss_issue_ready),
+      .park_issue_ready_valid      (park_issue_ready_valid),
+      .park_issue_ready            (park_issue_ready),
       .intake_issue_err_valid      (intake_issue_err_valid),
       .intake_issue_err            (intake_issue_err),
       .issue_intake_err_space      (issue_intake_err_space),
@@ -182,6 +203,23 @@ module lam_lcache_issue
   assign evict_ok = miss_issue_evict_valid && evict_spaced && mreq_lcache_wr_can_wb
       && miss_issue_fill_space;
 
+  // PAIR HALVES
+  // A WRITE or fetching half probes its line first, and issues its final
+  // slot once the park unit has marked it decided. The pair control is read
+  // with the host, for the read return or else the ready head.
+  logic pair_ctl;
+  logic head_pair;
+  logic head_final;
+  logic head_answer;
+  logic ret_pair;
+
+  assign pair_ctl = LAM_PAIR && rbuf_issue_pair;
+  assign head_pair = LAM_PAIR && head.kind.pair;
+  assign head_final = !head_pair || rbuf_issue_decided;
+  assign head_answer = head_pair && rbuf_issue_decided && !rbuf_issue_applied;
+  assign ret_pair = LAM_PAIR && ret_ctx.req_kind.pair;
+  assign issue_rbuf_err_idx = err_head.rbuf;
+
   // An accumulating line is folded before any access other than a posted
   // add of its own format. An EVICT does not look at its line.
   logic head_evict;
@@ -217,7 +255,7 @@ module lam_lcache_issue
     end else if (head_evict) begin
       head_ok = 1'b1;
     end else if (!head.cached) begin
-      head_ok = mreq_lcache_wr_can_req;
+      head_ok = head_pair || mreq_lcache_wr_can_req;
     end else begin
       head_ok = head_spaced;
     end
@@ -260,6 +298,7 @@ module lam_lcache_issue
   lam_slot_t slot;
   logic slot_valid;
   logic ret_poisoned;
+  logic op_poisoned;
   logic op_no_update;
   lam_cstate_e op_state;
   logic op_poison;
@@ -282,8 +321,11 @@ module lam_lcache_issue
   assign ret_granted = grantable && (ret_ctx.req_kind.cls == CL_READ_S);
   assign head_granted = grantable && (head.kind.cls == CL_READ_S);
   assign ret_poisoned = ret.err || ret.poison;
-  assign op_no_update = tag_issue_info.poison
+  assign op_poisoned = tag_issue_info.poison
       && ((head.kind.cls == CL_FETCH) || (head.kind.cls == CL_POSTED));
+
+  // The final slot of an applied pair always writes its result.
+  assign op_no_update = op_poisoned && !head_pair;
 
   // State left by an owner's slot on a plain or accumulating line
   always_comb begin
@@ -328,6 +370,9 @@ module lam_lcache_issue
     issue_lock_holder_add = 1'b1;
     issue_lock_holder_lock = issue_lock_grant_lock;
     issue_lock_holder_host = rbuf_issue_host;
+    issue_park_valid = 1'b0;
+    issue_park_entry = rbuf_issue_pair_entry;
+    issue_park_owner = head;
     issue_miss_fill_valid = 1'b0;
     issue_miss_fill = '{
         line: evict.fill_line,
@@ -358,18 +403,45 @@ module lam_lcache_issue
       slot.req_kind = ret_ctx.req_kind;
       slot.poison = ret_poisoned;
       slot.mem_err = ret.err;
+      slot.pair = pair_ctl;
+      slot.pair_entry = rbuf_issue_pair_entry;
       issue_lock_final_lock = ret_ctx.lock;
       if (ret_ctx.kind == RD_READ) begin
         // A READ answered with an error keeps its lock and its request
         // buffer entry for the poison rewrite.
         slot.kind = SLOT_READ_RET;
         slot.grant = ret_granted;
+        slot.applied = pair_ctl;
         issue_lock_holder_valid = ret_granted;
         if (ret.err) begin
           issue_rbuf_hold_valid = 1'b1;
         end else begin
           issue_lock_final_valid = 1'b1;
         end
+      end else if (ret_pair) begin
+        // The fill of a pair half installs its line in a probe. The half
+        // keeps its lock and its pinned way until its final slot.
+        slot.kind = SLOT_READ_RET;
+        slot.probe = 1'b1;
+        slot.entry = ret_ctx.entry;
+        slot.writes_entry = 1'b1;
+        slot.four_stage = ret_ctx.req_kind.four_stage;
+        slot.no_update = ret_poisoned;
+        issue_tag_update_valid = 1'b1;
+        issue_tag_update.entry = ret_ctx.entry;
+        issue_tag_update.state = ret_poisoned ? CS_DIRTY : CS_CLEAN;
+        issue_tag_update.fmt = ACC_NONE;
+        issue_tag_update.poison = ret_poisoned;
+        issue_tag_hosts_valid = 1'b1;
+        issue_tag_hosts = '{entry: ret_ctx.entry, clear: 1'b1, set: '0};
+        issue_park_valid = 1'b1;
+        issue_park_owner = '{
+            lock: ret_ctx.lock,
+            rbuf: ret_ctx.rbuf,
+            kind: ret_ctx.req_kind,
+            cached: 1'b1,
+            entry: ret_ctx.entry
+        };
       end else begin
         slot.kind = SLOT_FILL;
         slot.entry = ret_ctx.entry;
@@ -425,10 +497,12 @@ module lam_lcache_issue
       issue_tag_hosts_valid = 1'b1;
       issue_tag_hosts = '{entry: evict.entry, clear: 1'b1, set: '0};
     end else if (sel_err) begin
-      slot_valid  = 1'b1;
-      slot.kind   = SLOT_ERROR;
-      slot.rbuf   = err_head.rbuf;
+      slot_valid = 1'b1;
+      slot.kind = SLOT_ERROR;
+      slot.rbuf = err_head.rbuf;
       slot.status = err_head.status;
+      slot.pair = LAM_PAIR && rbuf_issue_err_pair;
+      slot.pair_entry = rbuf_issue_err_pair_entry;
     end else if (sel_ready) begin
       slot_valid = 1'b1;
       slot.rbuf = head.rbuf;
@@ -444,6 +518,17 @@ module lam_lcache_issue
         issue_lock_final_valid = 1'b1;
         issue_lock_holder_valid = 1'b1;
         issue_lock_holder_add = 1'b0;
+      end else if (!head.cached && head_pair) begin
+        // A pair half whose way wait ended probes without a line, and once
+        // decided only answers.
+        slot.kind = SLOT_DROP;
+        slot.pair = 1'b1;
+        slot.pair_entry = rbuf_issue_pair_entry;
+        slot.probe = !head_final;
+        slot.answer = head_final;
+        slot.pair_out = rbuf_issue_pair_out;
+        issue_lock_final_valid = head_final;
+        issue_park_valid = !head_final;
       end else if (!head.cached) begin
         slot.kind = SLOT_WRITE_MISS;
         slot.poison = head.kind.poison;
@@ -478,10 +563,33 @@ module lam_lcache_issue
         slot.poison = tag_issue_info.poison;
         slot.no_update = op_no_update;
         slot.grant = head_granted;
+        slot.pair = pair_ctl;
+        slot.pair_entry = rbuf_issue_pair_entry;
+        slot.applied = pair_ctl && (!head_pair || rbuf_issue_applied);
         issue_tag_update_valid = changes_class(head.kind.cls) && !op_no_update;
         issue_tag_hosts_valid = (head.kind.cls == CL_POSTED);
         issue_lock_final_valid = 1'b1;
         issue_lock_holder_valid = head_granted;
+        if (head_pair) begin
+          // The fill probe did not tell the lock table that the line is
+          // cached, so every final slot of a half does.
+          issue_lock_final_fill = 1'b1;
+          issue_lock_final_entry = head.entry;
+        end
+        if (!head_final) begin
+          slot.probe = 1'b1;
+          slot.no_update = op_poisoned;
+          successor_spaced = 1'b0;
+          issue_tag_update_valid = 1'b0;
+          issue_lock_final_valid = 1'b0;
+          issue_lock_final_fill = 1'b0;
+          issue_park_valid = 1'b1;
+        end else if (head_answer) begin
+          slot.answer = 1'b1;
+          slot.pair_out = rbuf_issue_pair_out;
+          slot.no_update = op_poisoned;
+          issue_tag_update_valid = 1'b0;
+        end
       end
     end else if (sel_flush) begin
       slot_valid = 1'b1;

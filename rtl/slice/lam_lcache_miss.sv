@@ -202,6 +202,7 @@ module lam_lcache_miss
   logic want_evict;
   logic want_ready;
   logic no_way;
+  logic pair_leave;
   logic [STAMP_W-1:0] now_q;
   logic [SETS-1:0] hold_q;
 
@@ -210,7 +211,7 @@ module lam_lcache_miss
   assign intake_set = intake_tag_line[SET_W:1];
   assign unused_intake_line = ^{intake_tag_line[LINE_ADDR_W-1:SET_W+1], intake_tag_line[0]};
   assign set_clash = intake_tag_valid && (intake_set == m2_set);
-  assign allocating = (m2_q.kind.cls == CL_FETCH) || (m2_q.kind.cls == CL_POSTED);
+  assign allocating = (m2_q.kind.cls == CL_FETCH) || (m2_q.kind.cls == CL_POSTED) || m2_q.kind.pair;
   assign plain_victim = tag_miss_victim_state inside {CS_INVALID, CS_CLEAN};
   assign ar_free = mreq_lcache_rd_ready && !fill_valid;
 
@@ -225,7 +226,7 @@ module lam_lcache_miss
     if (m2_valid_q && !tag_miss_found) begin
       if (m2_q.kind.cls inside {CL_READ, CL_READ_S}) begin
         want_read = 1'b1;
-      end else if (m2_q.kind.cls == CL_WRITE) begin
+      end else if ((m2_q.kind.cls == CL_WRITE) && !m2_q.kind.pair) begin
         want_ready = 1'b1;
       end else if (set_clash || !tag_miss_victim_valid) begin
         no_way = 1'b1;
@@ -237,18 +238,25 @@ module lam_lcache_miss
     end
   end
 
-  assign m2_done = want_ready || (want_read && ar_free) || (want_evict && evict_space);
-  assign retry   = m2_valid_q && (tag_miss_found || no_way);
+  // A pair half whose way wait ends holds no set. It leaves for the ready
+  // FIFO without a line, and its probe votes for a retry.
+  logic [STAMP_W-1:0] waited;
+  logic wait_over;
+
+  assign waited = now_q - m2_q.stamp;
+  assign wait_over = m2_q.waiting && (waited >= STAMP_W'(SET_HOLD_CYCLES));
+  assign pair_leave = no_way && m2_q.kind.pair && wait_over;
+
+  assign m2_done = want_ready || pair_leave || (want_read && ar_free) || (want_evict && evict_space);
+  assign retry   = m2_valid_q && (tag_miss_found || no_way) && !pair_leave;
 
   always_comb begin
-    logic [STAMP_W-1:0] waited;
     retry_entry = m2_q;
-    waited = now_q - m2_q.stamp;
     if (no_way) begin
       if (!m2_q.waiting) begin
         retry_entry.waiting = 1'b1;
         retry_entry.stamp   = now_q;
-      end else if (waited >= STAMP_W'(SET_HOLD_CYCLES)) begin
+      end else if (wait_over && !m2_q.kind.pair) begin
         retry_entry.held = 1'b1;
       end
     end
@@ -297,7 +305,7 @@ module lam_lcache_miss
   );
 
   // READY FIFO
-  assign miss_issue_ready_valid = want_ready;
+  assign miss_issue_ready_valid = want_ready || pair_leave;
   assign miss_issue_ready = '{
           poison_wb: 1'b0,
           owner: '{lock: m2_q.lock, rbuf: m2_q.rbuf, kind: m2_q.kind, cached: 1'b0, entry: '0}
@@ -335,7 +343,7 @@ module lam_lcache_miss
   logic hold_raise;
   logic hold_drop;
 
-  assign hold_raise = no_way && retry_entry.held;
+  assign hold_raise = no_way && retry_entry.held && !pair_leave;
   assign hold_drop  = m2_done && m2_q.held;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -16,6 +16,8 @@ module lam_lcache_ready
     input logic       lock_release_route_blocked,
     input logic       miss_issue_ready_valid,
     input lam_ready_t miss_issue_ready,
+    input logic       park_issue_ready_valid,
+    input lam_owner_t park_issue_ready,
 
     // error slots
     input  logic          intake_issue_err_valid,
@@ -54,6 +56,7 @@ module lam_lcache_ready
   localparam int unsigned WAIT_STAGES = SPACING_WAIT_STAGES;
   localparam int unsigned PASS_MAX = 3;  // cycles in a row that the FIFO head may give way
   localparam int unsigned WRITE_PORTS = 4;  // arrival ports that can carry a request write
+  localparam int unsigned PUSH_PORTS = 6;
 
   // OWNER CHOICE
   // D0 takes the offered owner in a cycle of issue_ready_owner_take, and
@@ -69,13 +72,14 @@ module lam_lcache_ready
   // READY FIFO
   // Port 1 carries the successor of a final slot issued by D0, or a push
   // back from this unit. The two never happen in one cycle. Port 4 takes an
-  // owner leaving the spacing wait line without issuing. Request writes
-  // (WRITE misses and poison rewrites) arriving on ports 0 to 3 go to the
-  // write queue instead. An EVICT whose line is not cached is no request
+  // owner leaving the spacing wait line without issuing, and port 5 a pair
+  // half that may issue its final slot. Request writes (WRITE misses and
+  // poison rewrites) arriving on ports 0 to 3 go to the write queue
+  // instead. An EVICT or a pair half whose line is not cached is no request
   // write and stays in the FIFO.
-  logic [4:0] ready_push;
-  lam_ready_t [4:0] ready_push_data;
-  logic [4:0] fifo_push;
+  logic [PUSH_PORTS-1:0] ready_push;
+  lam_ready_t [PUSH_PORTS-1:0] ready_push_data;
+  logic [PUSH_PORTS-1:0] fifo_push;
   logic [WRITE_PORTS-1:0] write_push;
   lam_write_wait_t [WRITE_PORTS-1:0] write_push_data;
   logic own_push;
@@ -117,11 +121,13 @@ module lam_lcache_ready
   assign ready_push_data[3] = miss_issue_ready;
   assign ready_push[4] = wait_leave;
   assign ready_push_data[4] = wait_q[WAIT_STAGES-1];
+  assign ready_push[5] = park_issue_ready_valid;
+  assign ready_push_data[5] = '{poison_wb: 1'b0, owner: park_issue_ready};
 
-  for (genvar port = 0; port < 5; port++) begin : gen_route
+  for (genvar port = 0; port < PUSH_PORTS; port++) begin : gen_route
     logic request_write;
     assign request_write = ready_push_data[port].poison_wb
-        || (!ready_push_data[port].owner.cached
+        || (!ready_push_data[port].owner.cached && !ready_push_data[port].owner.kind.pair
             && (ready_push_data[port].owner.kind.cls != CL_EVICT));
     if (port < WRITE_PORTS) begin : gen_write
       assign fifo_push[port] = ready_push[port] && !request_write;
@@ -133,7 +139,8 @@ module lam_lcache_ready
               kind: ready_push_data[port].owner.kind
           };
     end else begin : gen_cached
-      // Only cached owners pass through the wait line.
+      // Only cached owners pass through the wait line, and the park unit
+      // sends no request write.
       logic unused_request_write;
       assign unused_request_write = request_write;
       assign fifo_push[port] = ready_push[port];
@@ -143,7 +150,7 @@ module lam_lcache_ready
   lam_lock_mfifo #(
       .WIDTH($bits(lam_ready_t)),
       .DEPTH(LOCK_ENTRIES),
-      .PORTS(5),
+      .PORTS(PUSH_PORTS),
       .INIT_INDEX(1'b0)
   ) ready_fifo (
       .clk       (clk),

@@ -3,6 +3,7 @@ module lam_rbuf
   import lam_pkg::*;
   import lam_lcache_pkg::*;
 #(
+    parameter  bit          LAM_PAIR = 1'b1,
     parameter  int unsigned ENTRIES = RBUF_ENTRIES,
     localparam int unsigned IDX_W   = $clog2(ENTRIES)
 ) (
@@ -28,6 +29,22 @@ module lam_rbuf
     output logic [HOST_W-1:0] rbuf_issue_host,
     input  logic [ IDX_W-1:0] miss_rbuf_host_idx,
     output logic [HOST_W-1:0] rbuf_miss_host,
+
+    // pair control, written at intake 1 and when a pair half is decided
+    input  logic                                    intake_rbuf_pair_valid,
+    input  logic                   [PAIR_IDX_W-1:0] intake_rbuf_pair_entry,
+    input  logic                                    park_rbuf_decided_valid,
+    input  logic                   [     IDX_W-1:0] park_rbuf_decided_idx,
+    input  logic                                    park_rbuf_applied,
+    input  lam_pair_out_e                           park_rbuf_out,
+    output logic                                    rbuf_issue_pair,
+    output logic                   [PAIR_IDX_W-1:0] rbuf_issue_pair_entry,
+    output logic                                    rbuf_issue_decided,
+    output logic                                    rbuf_issue_applied,
+    output lam_pair_out_e                           rbuf_issue_pair_out,
+    input  logic                   [     IDX_W-1:0] issue_rbuf_err_idx,
+    output logic                                    rbuf_issue_err_pair,
+    output logic                   [PAIR_IDX_W-1:0] rbuf_issue_err_pair_entry,
 
     // waiter links
     input  logic                             lock_rbuf_link_valid,
@@ -151,6 +168,64 @@ module lam_rbuf
 
   assign rbuf_issue_host = host_q[issue_rbuf_host_idx];
   assign rbuf_miss_host  = host_q[miss_rbuf_host_idx];
+
+  // PAIR CONTROL
+  // Read by the issue unit with the host, indexed by the same ready head or
+  // read return, and by the error slot at the head of its queue.
+  if (LAM_PAIR) begin : gen_pair
+    logic          [ENTRIES-1:0]                 pair_q;
+    logic          [ENTRIES-1:0]                 decided_q;
+    logic          [ENTRIES-1:0]                 applied_q;
+    logic          [ENTRIES-1:0][PAIR_IDX_W-1:0] pair_entry_q;
+    lam_pair_out_e [ENTRIES-1:0]                 out_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pair_q <= '0;
+        decided_q <= '0;
+      end else begin
+        if (park_rbuf_decided_valid) begin
+          decided_q[park_rbuf_decided_idx] <= 1'b1;
+        end
+        if (intake_rbuf_alloc) begin
+          pair_q[rbuf_intake_idx] <= intake_rbuf_pair_valid;
+          decided_q[rbuf_intake_idx] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (intake_rbuf_alloc) begin
+        pair_entry_q[rbuf_intake_idx] <= intake_rbuf_pair_entry;
+      end
+      if (park_rbuf_decided_valid) begin
+        applied_q[park_rbuf_decided_idx] <= park_rbuf_applied;
+        out_q[park_rbuf_decided_idx] <= park_rbuf_out;
+      end
+    end
+
+    assign rbuf_issue_pair = pair_q[issue_rbuf_host_idx];
+    assign rbuf_issue_pair_entry = pair_entry_q[issue_rbuf_host_idx];
+    assign rbuf_issue_decided = decided_q[issue_rbuf_host_idx];
+    assign rbuf_issue_applied = applied_q[issue_rbuf_host_idx];
+    assign rbuf_issue_pair_out = out_q[issue_rbuf_host_idx];
+    assign rbuf_issue_err_pair = pair_q[issue_rbuf_err_idx];
+    assign rbuf_issue_err_pair_entry = pair_entry_q[issue_rbuf_err_idx];
+  end else begin : gen_no_pair
+    logic unused_pair_inputs;
+
+    assign unused_pair_inputs = ^{intake_rbuf_pair_valid, intake_rbuf_pair_entry,
+        park_rbuf_decided_valid, park_rbuf_decided_idx, park_rbuf_applied, park_rbuf_out,
+        issue_rbuf_err_idx};
+
+    assign rbuf_issue_pair = 1'b0;
+    assign rbuf_issue_pair_entry = '0;
+    assign rbuf_issue_decided = 1'b0;
+    assign rbuf_issue_applied = 1'b0;
+    assign rbuf_issue_pair_out = PO_RETRY;
+    assign rbuf_issue_err_pair = 1'b0;
+    assign rbuf_issue_err_pair_entry = '0;
+  end
 
   // FREES TO THE HOST PORTS
   // A free at response delivery is reported with the response. A free at a

@@ -118,6 +118,20 @@ module lam_slice
   logic            [ RBUF_IDX_W-1:0]                  resp_rbuf_free_idx;
   logic                                               pipe_rbuf_done_valid;
   logic            [ RBUF_IDX_W-1:0]                  pipe_rbuf_done_idx;
+  logic                                               intake_rbuf_pair_valid;
+  logic            [ PAIR_IDX_W-1:0]                  intake_rbuf_pair_entry;
+  logic                                               park_rbuf_decided_valid;
+  logic            [ RBUF_IDX_W-1:0]                  park_rbuf_decided_idx;
+  logic                                               park_rbuf_applied;
+  lam_pair_out_e                                      park_rbuf_out;
+  logic                                               rbuf_issue_pair;
+  logic            [ PAIR_IDX_W-1:0]                  rbuf_issue_pair_entry;
+  logic                                               rbuf_issue_decided;
+  logic                                               rbuf_issue_applied;
+  lam_pair_out_e                                      rbuf_issue_pair_out;
+  logic            [ RBUF_IDX_W-1:0]                  issue_rbuf_err_idx;
+  logic                                               rbuf_issue_err_pair;
+  logic            [ PAIR_IDX_W-1:0]                  rbuf_issue_err_pair_entry;
 
   // INTAKE
   logic                                               intake_lock_valid;
@@ -151,6 +165,7 @@ module lam_slice
   logic                                               intake_evt_access_err;
   logic                                               intake_evt_request_err;
   logic                                               intake_evt_lock_full;
+  logic                                               intake_evt_pair_admitted;
   logic                                               intake_err_valid;
   lam_err_rec_t                                       intake_err;
 
@@ -317,7 +332,12 @@ module lam_slice
   logic                                               pipe_csr_err_valid;
   lam_err_rec_t                                       pipe_csr_err;
 
-  // PAIR HALVES AT RETIREMENT
+  // PAIR HALVES
+  logic                                               issue_park_valid;
+  logic            [ PAIR_IDX_W-1:0]                  issue_park_entry;
+  lam_owner_t                                         issue_park_owner;
+  logic                                               park_issue_ready_valid;
+  lam_owner_t                                         park_issue_ready;
   logic                                               retire_park_valid;
   logic            [ PAIR_IDX_W-1:0]                  retire_park_entry;
   logic            [ RBUF_IDX_W-1:0]                  retire_park_rbuf;
@@ -379,7 +399,8 @@ module lam_slice
       .LAM_COMBINE(LAM_COMBINE),
       .LAM_HALF   (LAM_HALF),
       .LAM_CAS128 (LAM_CAS128),
-      .LAM_BI     (LAM_BI)
+      .LAM_BI     (LAM_BI),
+      .LAM_PAIR   (LAM_PAIR)
   ) u_intake (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -394,6 +415,8 @@ module lam_slice
       .rbuf_intake_idx         (rbuf_intake_idx),
       .intake_rbuf_alloc       (intake_rbuf_alloc),
       .intake_rbuf_payload     (intake_rbuf_payload),
+      .intake_rbuf_pair_valid  (intake_rbuf_pair_valid),
+      .intake_rbuf_pair_entry  (intake_rbuf_pair_entry),
       .intake_lock_valid       (intake_lock_valid),
       .intake_lock_line        (intake_lock_line),
       .intake_lock_rows        (intake_lock_rows),
@@ -445,12 +468,15 @@ module lam_slice
       .intake_evt_access_err   (intake_evt_access_err),
       .intake_evt_request_err  (intake_evt_request_err),
       .intake_evt_lock_full    (intake_evt_lock_full),
+      .intake_evt_pair_admitted(intake_evt_pair_admitted),
       .intake_err_valid        (intake_err_valid),
       .intake_err              (intake_err)
   );
 
   // REQUEST BUFFER
-  lam_rbuf u_rbuf (
+  lam_rbuf #(
+      .LAM_PAIR(LAM_PAIR)
+  ) u_rbuf (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .rbuf_intake_avail      (rbuf_intake_avail),
@@ -467,6 +493,20 @@ module lam_slice
       .rbuf_issue_host        (rbuf_issue_host),
       .miss_rbuf_host_idx     (miss_rbuf_host_idx),
       .rbuf_miss_host         (rbuf_miss_host),
+      .intake_rbuf_pair_valid (intake_rbuf_pair_valid),
+      .intake_rbuf_pair_entry (intake_rbuf_pair_entry),
+      .park_rbuf_decided_valid(park_rbuf_decided_valid),
+      .park_rbuf_decided_idx  (park_rbuf_decided_idx),
+      .park_rbuf_applied      (park_rbuf_applied),
+      .park_rbuf_out          (park_rbuf_out),
+      .rbuf_issue_pair        (rbuf_issue_pair),
+      .rbuf_issue_pair_entry  (rbuf_issue_pair_entry),
+      .rbuf_issue_decided     (rbuf_issue_decided),
+      .rbuf_issue_applied     (rbuf_issue_applied),
+      .rbuf_issue_pair_out    (rbuf_issue_pair_out),
+      .issue_rbuf_err_idx     (issue_rbuf_err_idx),
+      .rbuf_issue_err_pair    (rbuf_issue_err_pair),
+      .rbuf_issue_err_pair_entry(rbuf_issue_err_pair_entry),
       .lock_rbuf_link_valid   (lock_rbuf_link_valid),
       .lock_rbuf_link_idx     (lock_rbuf_link_idx),
       .lock_rbuf_link         (lock_rbuf_link),
@@ -673,7 +713,9 @@ module lam_slice
   );
 
   // ISSUE
-  lam_lcache_issue u_issue (
+  lam_lcache_issue #(
+      .LAM_PAIR(LAM_PAIR)
+  ) u_issue (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .intake_issue_ready_valid  (intake_issue_ready_valid),
@@ -685,6 +727,8 @@ module lam_slice
       .lock_release_route_blocked(lock_release_route_blocked),
       .miss_issue_ready_valid    (miss_issue_ready_valid),
       .miss_issue_ready          (miss_issue_ready),
+      .park_issue_ready_valid    (park_issue_ready_valid),
+      .park_issue_ready          (park_issue_ready),
       .intake_issue_err_valid    (intake_issue_err_valid),
       .intake_issue_err          (intake_issue_err),
       .issue_intake_err_space    (issue_intake_err_space),
@@ -730,6 +774,17 @@ module lam_slice
       .rbuf_issue_host           (rbuf_issue_host),
       .issue_rbuf_hold_valid     (issue_rbuf_hold_valid),
       .issue_rbuf_hold_idx       (issue_rbuf_hold_idx),
+      .rbuf_issue_pair           (rbuf_issue_pair),
+      .rbuf_issue_pair_entry     (rbuf_issue_pair_entry),
+      .rbuf_issue_decided        (rbuf_issue_decided),
+      .rbuf_issue_applied        (rbuf_issue_applied),
+      .rbuf_issue_pair_out       (rbuf_issue_pair_out),
+      .issue_rbuf_err_idx        (issue_rbuf_err_idx),
+      .rbuf_issue_err_pair       (rbuf_issue_err_pair),
+      .rbuf_issue_err_pair_entry (rbuf_issue_err_pair_entry),
+      .issue_park_valid          (issue_park_valid),
+      .issue_park_entry          (issue_park_entry),
+      .issue_park_owner          (issue_park_owner),
       .pipe_issue_fp_valid       (pipe_issue_fp_valid),
       .pipe_issue_fp_entry       (pipe_issue_fp_entry),
       .flush_issue_valid         (flush_issue_valid),
@@ -742,6 +797,13 @@ module lam_slice
   );
 
   // FLUSH
+  // A FLUSH that failed the port's pair checks is a request error, and the
+  // walk does not start.
+  lam_op_e intake_flush_op;
+
+  assign intake_flush_op = (sarb_slice_req.pair_err && (sarb_slice_req.req.op == OP_FLUSH))
+      ? OP_READ : sarb_slice_req.req.op;
+
   lam_flush #(
       .LAM_CACHE_LINES(LAM_CACHE_LINES)
   ) u_flush (
@@ -750,7 +812,7 @@ module lam_slice
       .intake_flush_valid        (intake_rbuf_alloc),
       .intake_flush_rbuf         (rbuf_intake_idx),
       .intake_flush_host         (sarb_slice_req.host),
-      .intake_flush_op           (sarb_slice_req.req.op),
+      .intake_flush_op           (intake_flush_op),
       .intake_flush_addr         (sarb_slice_req.req.addr),
       .intake_flush_length       (sarb_slice_req.req.data[LANE_W-1:0]),
       .pipe_resp_valid           (pipe_resp_valid),
@@ -888,38 +950,54 @@ module lam_slice
 
   // TWO-LINE OPERATIONS
   if (LAM_PAIR) begin : gen_pair
-    logic unused_pair_inputs;
-
-    assign unused_pair_inputs = ^{pair_slice_dec_valid, pair_slice_dec, retire_park_valid,
-        retire_park_entry, retire_park_rbuf, retire_park_vote, retire_park_out, retire_park_final};
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        slice_pair_final_valid <= 1'b0;
-      end else begin
-        slice_pair_final_valid <= retire_pair_final_valid;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (retire_pair_final_valid) begin
-        slice_pair_final_entry <= retire_pair_final_entry;
-      end
-    end
-
-    assign slice_pair_vote_valid = 1'b0;
-    assign slice_pair_vote = '0;
+    lam_pair_park #(
+        .LAM_CACHE_LINES(LAM_CACHE_LINES)
+    ) u_park (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .issue_park_valid       (issue_park_valid),
+        .issue_park_entry       (issue_park_entry),
+        .issue_park_owner       (issue_park_owner),
+        .retire_park_valid      (retire_park_valid),
+        .retire_park_entry      (retire_park_entry),
+        .retire_park_rbuf       (retire_park_rbuf),
+        .retire_park_vote       (retire_park_vote),
+        .retire_park_out        (retire_park_out),
+        .retire_park_final      (retire_park_final),
+        .retire_pair_final_valid(retire_pair_final_valid),
+        .retire_pair_final_entry(retire_pair_final_entry),
+        .miss_park_set_hold     (slice_sarb_set_hold),
+        .slice_pair_vote_valid  (slice_pair_vote_valid),
+        .slice_pair_vote        (slice_pair_vote),
+        .pair_slice_dec_valid   (pair_slice_dec_valid),
+        .pair_slice_dec         (pair_slice_dec),
+        .slice_pair_final_valid (slice_pair_final_valid),
+        .slice_pair_final_entry (slice_pair_final_entry),
+        .park_issue_ready_valid (park_issue_ready_valid),
+        .park_issue_ready       (park_issue_ready),
+        .park_rbuf_decided_valid(park_rbuf_decided_valid),
+        .park_rbuf_decided_idx  (park_rbuf_decided_idx),
+        .park_rbuf_applied      (park_rbuf_applied),
+        .park_rbuf_out          (park_rbuf_out)
+    );
   end else begin : gen_no_pair
     logic unused_pair_inputs;
 
     assign unused_pair_inputs = ^{pair_slice_dec_valid, pair_slice_dec, retire_park_valid,
         retire_park_entry, retire_park_rbuf, retire_park_vote, retire_park_out, retire_park_final,
-        retire_pair_final_valid, retire_pair_final_entry};
+        retire_pair_final_valid, retire_pair_final_entry, issue_park_valid, issue_park_entry,
+        issue_park_owner};
 
     assign slice_pair_vote_valid = 1'b0;
     assign slice_pair_vote = '0;
     assign slice_pair_final_valid = 1'b0;
     assign slice_pair_final_entry = '0;
+    assign park_issue_ready_valid = 1'b0;
+    assign park_issue_ready = '0;
+    assign park_rbuf_decided_valid = 1'b0;
+    assign park_rbuf_decided_idx = '0;
+    assign park_rbuf_applied = 1'b0;
+    assign park_rbuf_out = PO_RETRY;
   end
 
   // ALU
@@ -1177,6 +1255,7 @@ module lam_slice
     evt.bi_stray = bi_evt_stray;
     evt.recall = sfilt_evt_recall;
     evt.grant_refused = pipe_evt_grant_refused;
+    evt.pair_admitted = intake_evt_pair_admitted;
     evt.pair_applied = pipe_evt_pair_applied;
     evt.pair_failed = pipe_evt_pair_failed;
     evt.pair_retry = pipe_evt_pair_retry;
