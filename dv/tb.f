@@ -9,10 +9,12 @@
 ../rtl/chk/lam_hport_chk.sv
 ../rtl/chk/lam_lcache_chk.sv
 ../rtl/chk/lam_lcache_issue_chk.sv
+../rtl/chk/lam_lcache_miss_chk.sv
 ../rtl/chk/lam_lcache_ready_chk.sv
 ../rtl/chk/lam_lock_chk.sv
 ../rtl/chk/lam_lock_mfifo_chk.sv
 ../rtl/chk/lam_mreq_chk.sv
+../rtl/chk/lam_pair_park_chk.sv
 ../rtl/chk/lam_rbuf_chk.sv
 ../rtl/chk/lam_resp_chk.sv
 ../rtl/chk/lam_sarb_chk.sv

@@ -1,0 +1,166 @@
+// Assertions for lam_pair_park, bound into every instance.
+module lam_pair_park_chk
+  import lam_pkg::*;
+  import lam_lcache_pkg::*;
+(
+    // Whole records come in, and only some of their fields are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     issue_park_valid,
+    input logic          [  PAIR_IDX_W-1:0]         issue_park_entry,
+    input lam_owner_t                               issue_park_owner,
+    input logic                                     retire_park_valid,
+    input logic          [  PAIR_IDX_W-1:0]         retire_park_entry,
+    input logic          [  RBUF_IDX_W-1:0]         retire_park_rbuf,
+    input lam_pair_vote_t                           retire_park_vote,
+    input logic                                     retire_park_final,
+    input logic                                     pair_slice_dec_valid,
+    input lam_pair_dec_t                            pair_slice_dec,
+    input logic                                     slice_pair_vote_valid,
+    input lam_pair_vote_t                           slice_pair_vote,
+    input logic                                     park_issue_ready_valid,
+    input lam_owner_t                               park_issue_ready,
+    input logic                                     park_rbuf_decided_valid,
+    input logic          [  RBUF_IDX_W-1:0]         park_rbuf_decided_idx,
+    input logic                                     push_valid,
+    input logic          [  PAIR_IDX_W-1:0]         push_entry,
+    input logic                                     withdraw_go,
+    input logic          [  PAIR_IDX_W-1:0]         withdraw_entry,
+    input logic                                     probe_yes,
+    input logic                                     probe_no,
+    input logic          [PAIR_ENTRIES-1:0]         parked_q,
+    input logic          [PAIR_ENTRIES-1:0]         withdrawn_q,
+    input logic          [PAIR_ENTRIES-1:0]         pending_q,
+    input lam_owner_t    [PAIR_ENTRIES-1:0]         owner_q
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // SHADOW OF THE PUSHES OWED
+  // One push is owed per no vote of a probe and per decision.
+  logic [PAIR_ENTRIES-1:0] owed_q;
+  logic [PAIR_ENTRIES-1:0] probed_q;  // probe issued, vote not yet seen
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+      probed_q <= '0;
+    end else begin
+      if (push_valid) begin
+        owed_q[push_entry] <= 1'b0;
+      end
+      if (probe_no) begin
+        owed_q[retire_park_entry] <= 1'b1;
+      end
+      if (pair_slice_dec_valid) begin
+        owed_q[pair_slice_dec.entry] <= 1'b1;
+      end
+      if (retire_park_valid && !retire_park_final) begin
+        probed_q[retire_park_entry] <= 1'b0;
+      end
+      if (issue_park_valid) begin
+        probed_q[issue_park_entry] <= 1'b1;
+      end
+    end
+  end
+
+  // PROBES AND VOTES
+  park_entry_free_a :
+  assert property (issue_park_valid |-> !parked_q[issue_park_entry]
+      && !pending_q[issue_park_entry] && !probed_q[issue_park_entry]);
+
+  park_owner_is_pair_a :
+  assert property (issue_park_valid |-> issue_park_owner.kind.pair);
+
+  probe_vote_after_probe_a :
+  assert property (retire_park_valid && !retire_park_final |-> probed_q[retire_park_entry]
+      && (owner_q[retire_park_entry].rbuf == retire_park_rbuf));
+
+  vote_names_entry_a :
+  assert property (retire_park_valid |-> (retire_park_vote.entry == retire_park_entry)
+      && (retire_park_vote.vote != PV_WITHDRAW));
+
+  final_vote_is_no_a :
+  assert property (retire_park_valid && retire_park_final |-> retire_park_vote.vote == PV_NO);
+
+  // DECISIONS AND PUSHES
+  decision_for_parked_a :
+  assert property (pair_slice_dec_valid |-> parked_q[pair_slice_dec.entry]
+      && !owed_q[pair_slice_dec.entry]);
+
+  push_once_per_decision_a :
+  assert property (push_valid |-> owed_q[push_entry]);
+
+  no_vote_not_owed_a :
+  assert property (probe_no |-> !owed_q[retire_park_entry] && !parked_q[retire_park_entry]);
+
+  push_marks_decided_a :
+  assert property (park_issue_ready_valid |-> park_rbuf_decided_valid
+      && (park_rbuf_decided_idx == park_issue_ready.rbuf) && park_issue_ready.kind.pair);
+
+  // WITHDRAWALS
+  withdraw_parked_once_a :
+  assert property (withdraw_go |-> parked_q[withdraw_entry] && !withdrawn_q[withdraw_entry]);
+
+  withdraw_not_with_vote_a :
+  assert property (withdraw_go |-> !retire_park_valid);
+
+  vote_port_registered_a :
+  assert property (retire_park_valid |=> slice_pair_vote_valid
+      && (slice_pair_vote == $past(retire_park_vote)));
+
+  withdraw_sent_a :
+  assert property (withdraw_go |=> slice_pair_vote_valid && (slice_pair_vote.vote == PV_WITHDRAW));
+
+  // KNOWN CONTROL
+  control_known_a :
+  assert property (!$isunknown(
+      {
+        issue_park_valid,
+        retire_park_valid,
+        pair_slice_dec_valid,
+        slice_pair_vote_valid,
+        push_valid,
+        withdraw_go,
+        parked_q,
+        pending_q
+      }
+  ));
+
+endmodule
+
+bind lam_pair_park lam_pair_park_chk park_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .issue_park_valid       (issue_park_valid),
+    .issue_park_entry       (issue_park_entry),
+    .issue_park_owner       (issue_park_owner),
+    .retire_park_valid      (retire_park_valid),
+    .retire_park_entry      (retire_park_entry),
+    .retire_park_rbuf       (retire_park_rbuf),
+    .retire_park_vote       (retire_park_vote),
+    .retire_park_final      (retire_park_final),
+    .pair_slice_dec_valid   (pair_slice_dec_valid),
+    .pair_slice_dec         (pair_slice_dec),
+    .slice_pair_vote_valid  (slice_pair_vote_valid),
+    .slice_pair_vote        (slice_pair_vote),
+    .park_issue_ready_valid (park_issue_ready_valid),
+    .park_issue_ready       (park_issue_ready),
+    .park_rbuf_decided_valid(park_rbuf_decided_valid),
+    .park_rbuf_decided_idx  (park_rbuf_decided_idx),
+    .push_valid             (push_valid),
+    .push_entry             (push_entry),
+    .withdraw_go            (withdraw_go),
+    .withdraw_entry         (withdraw_entry),
+    .probe_yes              (probe_yes),
+    .probe_no               (probe_no),
+    .parked_q               (parked_q),
+    .withdrawn_q            (withdrawn_q),
+    .pending_q              (pending_q),
+    .owner_q                (owner_q)
+);
