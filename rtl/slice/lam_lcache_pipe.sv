@@ -355,12 +355,26 @@ module lam_lcache_pipe
   logic fold;
   logic stops_on_poison;  // an update or fold that a poisoned line skips
   logic poison_override;
+  logic keeps_line;  // probe or answer of a pair half
+  logic applied_update;  // final slot of an applied pair, made even on a poisoned line
+  logic [DATA_W-1:0] compare_both_halves;
+  logic [DATA_W-1:0] halves_swapped;
 
   assign fold = slot_q[D2].fold && !slot_q[D2].poison;
+  assign keeps_line = slot_q[D2].probe || slot_q[D2].answer;
+  assign applied_update = slot_q[D2].applied && slot_q[D2].req_kind.pair;
   assign stops_on_poison = ((slot_q[D2].kind == SLOT_OP)
-      && (slot_q[D2].req_kind.cls inside {CL_FETCH, CL_POSTED}))
-      || (slot_q[D2].kind inside {SLOT_FOLD, SLOT_EVICT, SLOT_FLUSH_WB});
+      && (slot_q[D2].req_kind.cls inside {CL_FETCH, CL_POSTED}) && !keeps_line
+      && !applied_update) || (slot_q[D2].kind inside {SLOT_FOLD, SLOT_EVICT, SLOT_FLUSH_WB});
   assign poison_override = line_poison_d2 && stops_on_poison;
+
+  // A fetching probe or answer runs as a CAS whose new value is its compare
+  // value, so the ALU returns the old element and the compare result and
+  // leaves the line as it was. An applied CAS half stores its new value
+  // whatever the compare, so it runs as a swap of the new value.
+  assign compare_both_halves = payload.offset[LINE_OFFSET_W-1]
+      ? {2{payload.data[DATA_W-1:DATA_W/2]}} : {2{payload.data[DATA_W/2-1:0]}};
+  assign halves_swapped = {payload.data[DATA_W/2-1:0], payload.data[DATA_W-1:DATA_W/2]};
 
   always_comb begin
     ctl = '{
@@ -377,7 +391,7 @@ module lam_lcache_pipe
     end
     unique case (slot_q[D2].kind)
       SLOT_OP, SLOT_FILL: begin
-        if (slot_q[D2].no_update) begin
+        if (slot_q[D2].no_update && !applied_update) begin
           ctl.op = OP_READ;
           ctl.combine = 1'b0;
         end
@@ -401,6 +415,16 @@ module lam_lcache_pipe
       end
       default: ctl.op = OP_READ;
     endcase
+
+    // PAIR HALVES
+    if (keeps_line) begin
+      ctl.op = is_fetching(payload.op) ? OP_CAS : OP_READ;
+      ctl.combine = 1'b0;
+      alu_data = compare_both_halves;
+    end else if (applied_update && (payload.op == OP_CAS)) begin
+      ctl.op   = OP_SWAP;
+      alu_data = halves_swapped;
+    end
 
     // The ECC poison settles late in the cycle, so it is applied last.
     if (poison_override) begin
@@ -531,7 +555,7 @@ module lam_lcache_pipe
 
   // D6: REQUEST REWRITE IN THE NEXT CYCLE
   assign pipe_intake_rewrite_next = valid_q[D6] && (slot_q[D6].kind == SLOT_READ_RET)
-      && slot_q[D6].mem_err;
+      && slot_q[D6].mem_err && !slot_q[D6].probe;
 
   // D7: TO RETIREMENT
   assign pipe_retire_valid_d7 = valid_d7;

@@ -56,7 +56,20 @@ module lam_lcache_retire
     output logic        pipe_evt_fold,
     output logic        pipe_evt_grant_refused,
     output logic        pipe_fflags_valid,
-    output lam_fflags_t pipe_fflags
+    output lam_fflags_t pipe_fflags,
+
+    // votes and final slots of pair halves
+    output logic                  retire_park_valid,
+    output logic [PAIR_IDX_W-1:0] retire_park_entry,
+    output logic [RBUF_IDX_W-1:0] retire_park_rbuf,
+    output lam_pair_vote_t        retire_park_vote,
+    output lam_pair_out_e         retire_park_out,
+    output logic                  retire_park_final,
+    output logic                  retire_pair_final_valid,
+    output logic [PAIR_IDX_W-1:0] retire_pair_final_entry,
+    output logic                  pipe_evt_pair_applied,
+    output logic                  pipe_evt_pair_failed,
+    output logic                  pipe_evt_pair_retry
 );
 
   function automatic logic has_response(lam_slot_e kind);
@@ -85,6 +98,17 @@ module lam_lcache_retire
   assign unused_slot_fields = ^{slot_d7.reads_entry, slot_d7.writes_entry, slot_d7.four_stage,
       slot_d7.req_kind, slot_d7.acc, slot_d7.no_update};
 
+  // PAIR HALVES
+  // A probe only votes, and an answer writes nothing but answers. Every
+  // other slot of an admitted half is its final slot.
+  logic probe;
+  logic answer;
+  logic pair_final;
+
+  assign probe = slot_d7.probe;
+  assign answer = slot_d7.answer;
+  assign pair_final = slot_d7.pair && !probe && has_response(slot_d7.kind);
+
   // STICKY FLAGS
   logic is_read;
   logic is_fetch;
@@ -102,7 +126,7 @@ module lam_lcache_retire
     if (valid_d7) begin
       unique case (slot_d7.kind)
         SLOT_OP: begin
-          pipe_tag_flags_valid = is_read || is_fetch || is_posted_op;
+          pipe_tag_flags_valid = (is_read || is_fetch || is_posted_op) && !probe && !answer;
           pipe_tag_flags.clear = is_read || is_fetch;
           pipe_tag_flags.set   = is_posted_op ? flags_d7 : '0;
         end
@@ -127,6 +151,9 @@ module lam_lcache_retire
 
   // RESPONSE
   lam_host_rsp_t rsp;
+  logic [DATA_W-1:0] old_element;
+
+  assign old_element = ((slot_d7.kind == SLOT_OP) && is_fetch) ? ret_d7 : '0;
 
   always_comb begin
     rsp = '{
@@ -162,7 +189,7 @@ module lam_lcache_retire
       end
       SLOT_OP: begin
         rsp.poison = slot_d7.poison && !(info_d7.op == OP_WRITE);
-        rsp.match  = match_d7;
+        rsp.match  = match_d7 || (slot_d7.applied && (info_d7.op == OP_CAS));
         rsp.grant  = slot_d7.grant;
         rsp.data   = (is_read || is_fetch) ? ret_d7 : '0;
         if (is_read) begin
@@ -174,6 +201,44 @@ module lam_lcache_retire
       SLOT_DROP: rsp.status = ST_OK;
       default: rsp.status = ST_OK;
     endcase
+
+    // A half whose pair is not applied answers by its outcome.
+    if (answer) begin
+      rsp.match = 1'b0;
+      rsp.grant = 1'b0;
+      rsp.flags = '0;
+      unique case (slot_d7.pair_out)
+        PO_RETRY: begin
+          rsp.status = ST_RETRY;
+          rsp.poison = 1'b0;
+          rsp.data   = '0;
+        end
+        PO_COMPARE: begin
+          rsp.status = ST_OK;
+          rsp.poison = slot_d7.poison;
+          rsp.data   = old_element;
+        end
+        PO_POISON: begin
+          rsp.status = ST_OK;
+          rsp.poison = 1'b1;
+          rsp.data   = old_element;
+        end
+        PO_MEM_ERR: begin
+          rsp.status = ST_MEM_ERR;
+          rsp.poison = 1'b1;
+          rsp.data   = '0;
+        end
+        default: begin
+          rsp.status = ST_NOT_APPLIED;
+          rsp.poison = slot_d7.poison && is_fetch;
+          rsp.data   = old_element;
+        end
+      endcase
+    end
+
+    rsp.pair = info_d7.pair;
+    rsp.half = info_d7.pair && info_d7.line[0];
+    rsp.applied = pair_final && slot_d7.applied && !answer;
   end
 
   // WRITE SLOT TABLE
@@ -240,7 +305,7 @@ module lam_lcache_retire
   assign pipe_rbuf_release_idx = wd_ctx.rbuf;
 
   // COMPLETIONS
-  assign pipe_resp_valid = valid_d7 && has_response(slot_d7.kind);
+  assign pipe_resp_valid = valid_d7 && has_response(slot_d7.kind) && !probe;
   assign pipe_resp_idx = slot_d7.rbuf;
   assign pipe_resp = '{host: info_d7.host, rsp: rsp};
 
@@ -265,7 +330,7 @@ module lam_lcache_retire
   // request RAM entry until the poison rewrite sends it.
   logic rewrite;
 
-  assign rewrite = valid_d7 && (slot_d7.kind == SLOT_READ_RET) && slot_d7.mem_err;
+  assign rewrite = valid_d7 && (slot_d7.kind == SLOT_READ_RET) && slot_d7.mem_err && !probe;
   assign pipe_rbuf_wr_valid = rewrite;
   assign pipe_rbuf_wr_idx = slot_d7.rbuf;
   assign pipe_rbuf_wr_payload = '{
@@ -288,9 +353,9 @@ module lam_lcache_retire
 
   always_comb begin
     trace = '{
-        pair: 1'b0,
-        pair_entry: '0,
-        applied: 1'b0,
+        pair: slot_d7.pair,
+        pair_entry: slot_d7.pair ? slot_d7.pair_entry : '0,
+        applied: rsp.applied,
         kind: TR_OP,
         host: info_d7.host,
         tag: info_d7.tag,
@@ -397,7 +462,55 @@ module lam_lcache_retire
         };
       end
     endcase
+
+    // A probe records the line it saw and makes no completion.
+    if (probe) begin
+      trace.kind = TR_PROBE;
+      trace.applied = 1'b0;
+      trace.status = ST_OK;
+      trace.miss = (slot_d7.kind == SLOT_READ_RET);
+      trace.poison = slot_d7.poison;
+      trace.grant = 1'b0;
+      trace.flags = '0;
+      request_record = 1'b0;
+    end
   end
+
+  // VOTES
+  // A probe votes at D7, and so does the error slot of an admitted half so
+  // that its partner is never left waiting. Only a fetching half looks at
+  // poison and at the compare.
+  always_comb begin
+    retire_park_out = PO_NOT_APPLIED;
+    retire_park_vote = '{entry: slot_d7.pair_entry, vote: PV_YES, cls: PV_OTHER};
+    if (slot_d7.kind == SLOT_ERROR) begin
+      retire_park_vote.vote = PV_NO;
+    end else if (slot_d7.kind == SLOT_DROP) begin
+      retire_park_vote.vote = PV_NO;
+      retire_park_vote.cls = PV_RETRY;
+      retire_park_out = PO_RETRY;
+    end else if (slot_d7.mem_err) begin
+      retire_park_vote.vote = PV_NO;
+      retire_park_out = PO_MEM_ERR;
+    end else if (is_fetch && slot_d7.poison) begin
+      retire_park_vote.vote = PV_NO;
+      retire_park_out = PO_POISON;
+    end else if ((info_d7.op == OP_CAS) && !match_d7) begin
+      retire_park_vote.vote = PV_NO;
+      retire_park_vote.cls = PV_COMPARE;
+      retire_park_out = PO_COMPARE;
+    end
+  end
+
+  assign retire_park_valid = valid_d7 && slot_d7.pair
+      && (probe || (slot_d7.kind == SLOT_ERROR));
+  assign retire_park_entry = slot_d7.pair_entry;
+  assign retire_park_rbuf = slot_d7.rbuf;
+  assign retire_park_final = !probe;
+
+  // FINAL SLOTS
+  assign retire_pair_final_valid = valid_d7 && pair_final;
+  assign retire_pair_final_entry = slot_d7.pair_entry;
 
   // RECORDS LEAVING AT D8
   always_ff @(posedge clk or negedge rst_n) begin
@@ -410,11 +523,15 @@ module lam_lcache_retire
       pipe_evt_fold <= 1'b0;
       pipe_evt_grant_refused <= 1'b0;
       pipe_fflags_valid <= 1'b0;
+      pipe_evt_pair_applied <= 1'b0;
+      pipe_evt_pair_failed <= 1'b0;
+      pipe_evt_pair_retry <= 1'b0;
     end else begin
       slice_csr_trace_valid <= valid_d7;
       pipe_rbuf_done_valid <= valid_d7 && request_record;
-      pipe_evt_hit <= valid_d7 && (slot_d7.kind inside {SLOT_OP, SLOT_DROP});
-      pipe_evt_miss <= valid_d7 && (slot_d7.kind inside {SLOT_FILL, SLOT_READ_RET, SLOT_WRITE_MISS});
+      pipe_evt_hit <= valid_d7 && (slot_d7.kind inside {SLOT_OP, SLOT_DROP}) && !probe;
+      pipe_evt_miss <= valid_d7 && (slot_d7.kind inside {SLOT_FILL, SLOT_READ_RET, SLOT_WRITE_MISS})
+          && !probe;
       pipe_evt_writeback <= valid_d7
           && (slot_d7.kind inside {SLOT_EVICT, SLOT_POISON_WB, SLOT_FLUSH_WB});
       pipe_evt_fold <= valid_d7 && ((slot_d7.kind == SLOT_FOLD)
@@ -422,6 +539,9 @@ module lam_lcache_retire
       pipe_evt_grant_refused <= valid_d7 && (slot_d7.kind inside {SLOT_OP, SLOT_READ_RET})
           && (info_d7.op == OP_READ_S) && !slot_d7.grant;
       pipe_fflags_valid <= valid_d7 && (slot_d7.kind == SLOT_EVICT) && (leaving_flags != '0);
+      pipe_evt_pair_applied <= valid_d7 && pair_final && rsp.applied;
+      pipe_evt_pair_failed <= valid_d7 && pair_final && !rsp.applied;
+      pipe_evt_pair_retry <= valid_d7 && pair_final && (rsp.status == ST_RETRY);
     end
   end
 

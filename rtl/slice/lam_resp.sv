@@ -32,6 +32,9 @@ module lam_resp
   localparam logic [RSP_CREDIT_W-1:0] CREDITS_AT_RESET = RSP_CREDIT_W'(RSP_CREDITS);
 
   typedef struct packed {
+    logic             pair;
+    logic             half;
+    logic             applied;
     logic [TAG_W-1:0] tag;
     lam_status_e      status;
     logic             poison;
@@ -54,6 +57,9 @@ module lam_resp
   always_ff @(posedge clk) begin
     if (pipe_resp_valid) begin
       header_q[pipe_resp_idx] <= '{
+          pair: pipe_resp.rsp.pair,
+          half: pipe_resp.rsp.half,
+          applied: pipe_resp.rsp.applied,
           tag: pipe_resp.rsp.tag,
           status: pipe_resp.rsp.status,
           poison: pipe_resp.rsp.poison,
@@ -65,6 +71,9 @@ module lam_resp
     end
     if (wdone_resp_valid) begin
       header_q[wdone_resp_idx] <= '{
+          pair: wdone_resp.rsp.pair,
+          half: wdone_resp.rsp.half,
+          applied: wdone_resp.rsp.applied,
           tag: wdone_resp.rsp.tag,
           status: wdone_resp.rsp.status,
           poison: wdone_resp.rsp.poison,
@@ -245,9 +254,9 @@ module lam_resp
   assign slice_hport_rsp = '{
           host: rsp_host_q,
           rsp: '{
-              pair: 1'b0,
-              half: 1'b0,
-              applied: 1'b0,
+              pair: rsp_header_q.pair,
+              half: rsp_header_q.half,
+              applied: rsp_header_q.applied,
               tag: rsp_header_q.tag,
               status: rsp_header_q.status,
               poison: rsp_header_q.poison,
