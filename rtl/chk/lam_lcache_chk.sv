@@ -157,3 +157,225 @@ bind lam_lcache_tag lam_lcache_chk #(
     .issue_tag_hosts       (issue_tag_hosts),
     .hosts_entry           (hosts_entry)
 );
+
+// Assertions for the pair slots in lam_lcache_pipe, bound into every instance.
+module lam_lcache_pipe_chk
+  import lam_pkg::*;
+  import lam_lcache_pkg::*;
+(
+    // Whole records come in, and only some of their fields are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic         [7:1]       valid_q,
+    input lam_slot_t    [7:1]       slot_q,
+    input logic                     pipe_alu_valid_d3,
+    input lam_alu_ctl_t             pipe_alu_ctl_d3,
+    input lam_cline_t               pipe_alu_line_d3,
+    input lam_cline_t               alu_pipe_line_d3,
+    input logic                     cache_write,
+    input logic                     pipe_intake_rewrite_next
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic keeps_line_d3;
+  logic applied_update_d3;
+
+  assign keeps_line_d3 = valid_q[3] && (slot_q[3].probe || slot_q[3].answer);
+  assign applied_update_d3 = valid_q[3] && (slot_q[3].kind == SLOT_OP) && slot_q[3].applied
+      && slot_q[3].req_kind.pair;
+
+  // PROBES AND ANSWERS
+  // Their line leaves the ALU as it came in, so D7 writes back at most the
+  // fill or an ECC correction.
+  probe_answer_keeps_line_a :
+  assert property (keeps_line_d3 && pipe_alu_valid_d3 |->
+      (alu_pipe_line_d3 == pipe_alu_line_d3) && (pipe_alu_ctl_d3.op inside {OP_READ, OP_CAS}));
+
+  probe_answer_single_stage_a :
+  assert property (keeps_line_d3 |-> !(pipe_alu_ctl_d3.op inside {OP_FETCH_FADD, OP_FADD_P})
+      && !pipe_alu_ctl_d3.fold);
+
+  probe_answer_writes_own_line_a :
+  assert property (valid_q[7] && (slot_q[7].probe || slot_q[7].answer) && slot_q[7].writes_entry
+      |-> slot_q[7].reads_entry || (slot_q[7].kind == SLOT_READ_RET));
+
+  probe_no_rewrite_a :
+  assert property (valid_q[6] && slot_q[6].probe |-> !pipe_intake_rewrite_next);
+
+  probe_not_answer_a :
+  assert property (valid_q[7] |-> !(slot_q[7].probe && (slot_q[7].answer || slot_q[7].applied)));
+
+  // APPLIED FINAL SLOTS
+  // The update of a WRITE or fetching half is made whatever the line's
+  // poison.
+  applied_final_updates_a :
+  assert property (applied_update_d3 |-> pipe_alu_valid_d3 && (pipe_alu_ctl_d3.op != OP_READ));
+
+  applied_final_writes_a :
+  assert property (valid_q[7] && (slot_q[7].kind == SLOT_OP) && slot_q[7].applied
+      && slot_q[7].req_kind.pair |-> cache_write);
+
+endmodule
+
+bind lam_lcache_pipe lam_lcache_pipe_chk lcache_pipe_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .valid_q                 (valid_q),
+    .slot_q                  (slot_q),
+    .pipe_alu_valid_d3       (pipe_alu_valid_d3),
+    .pipe_alu_ctl_d3         (pipe_alu_ctl_d3),
+    .pipe_alu_line_d3        (pipe_alu_line_d3),
+    .alu_pipe_line_d3        (alu_pipe_line_d3),
+    .cache_write             (cache_write),
+    .pipe_intake_rewrite_next(pipe_intake_rewrite_next)
+);
+
+// Assertions for the pair slots in lam_lcache_retire, bound into every instance.
+module lam_lcache_retire_chk
+  import lam_pkg::*;
+  import lam_lcache_pkg::*;
+(
+    // Whole records come in, and only some of their fields are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           pipe_retire_valid_d7,
+    input lam_slot_t                      pipe_retire_slot_d7,
+    input lam_req_info_t                  pipe_retire_info_d7,
+    input logic                           pipe_tag_flags_valid,
+    input logic                           pipe_rbuf_wr_valid,
+    input logic                           pipe_rbuf_done_valid,
+    input logic                           pipe_resp_valid,
+    input lam_slice_rsp_t                 pipe_resp,
+    input logic                           slice_csr_trace_valid,
+    input lam_trace_t                     slice_csr_trace,
+    input logic                           retire_park_valid,
+    input logic          [PAIR_IDX_W-1:0] retire_park_entry,
+    input lam_pair_vote_t                 retire_park_vote,
+    input logic                           retire_park_final,
+    input logic                           retire_pair_final_valid,
+    input logic          [PAIR_IDX_W-1:0] retire_pair_final_entry
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic valid;
+  lam_slot_t slot;
+  logic probe;
+  logic answer;
+
+  assign valid = pipe_retire_valid_d7;
+  assign slot = pipe_retire_slot_d7;
+  assign probe = valid && slot.probe;
+  assign answer = valid && slot.answer;
+
+  // HALVES PROBED ONCE, THEN ONE FINAL SLOT
+  // Kept by request-buffer entry: a WRITE or fetching half probes once and
+  // then has one final slot, which is its only response.
+  logic [RBUF_ENTRIES-1:0] probed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probed_q <= '0;
+    end else if (probe) begin
+      probed_q[slot.rbuf] <= 1'b1;
+    end else if (retire_pair_final_valid) begin
+      probed_q[slot.rbuf] <= 1'b0;
+    end
+  end
+
+  probe_of_admitted_half_a :
+  assert property (probe |-> slot.pair && slot.req_kind.pair
+      && (slot.kind inside {SLOT_OP, SLOT_READ_RET, SLOT_DROP}));
+
+  one_probe_per_half_a :
+  assert property (probe |-> !probed_q[slot.rbuf]);
+
+  final_after_probe_a :
+  assert property (retire_pair_final_valid && slot.req_kind.pair && (slot.kind != SLOT_ERROR)
+      |-> probed_q[slot.rbuf]);
+
+  final_with_response_a :
+  assert property (valid && slot.pair && pipe_resp_valid |-> retire_pair_final_valid
+      && (retire_pair_final_entry == slot.pair_entry));
+
+  final_only_with_response_a :
+  assert property (retire_pair_final_valid |-> pipe_resp_valid && slot.pair);
+
+  // PROBES
+  probe_no_response_a :
+  assert property (probe |-> !pipe_resp_valid && !pipe_rbuf_wr_valid && !pipe_tag_flags_valid
+      ##1 !pipe_rbuf_done_valid);
+
+  probe_votes_a :
+  assert property (probe |-> retire_park_valid && !retire_park_final
+      && (retire_park_entry == slot.pair_entry) && (retire_park_vote.entry == slot.pair_entry)
+      && (retire_park_vote.vote != PV_WITHDRAW));
+
+  probe_record_a :
+  assert property (probe |=> slice_csr_trace_valid && (slice_csr_trace.kind == TR_PROBE)
+      && slice_csr_trace.pair && !slice_csr_trace.applied);
+
+  no_line_probe_retries_a :
+  assert property (probe && (slot.kind == SLOT_DROP) |->
+      (retire_park_vote.vote == PV_NO) && (retire_park_vote.cls == PV_RETRY));
+
+  // ERROR SLOTS OF ADMITTED HALVES
+  error_slot_votes_no_a :
+  assert property (valid && slot.pair && (slot.kind == SLOT_ERROR) |-> retire_park_valid
+      && retire_park_final && (retire_park_vote.vote == PV_NO)
+      && (retire_park_vote.cls == PV_OTHER));
+
+  park_only_probe_or_error_a :
+  assert property (retire_park_valid |-> valid && slot.pair
+      && (slot.probe || (slot.kind == SLOT_ERROR)));
+
+  // ANSWERS
+  answer_keeps_flags_a :
+  assert property (answer |-> !pipe_tag_flags_valid && !pipe_rbuf_wr_valid);
+
+  answer_response_a :
+  assert property (answer |-> pipe_resp_valid && !pipe_resp.rsp.applied && !pipe_resp.rsp.match
+      && (pipe_resp.rsp.flags == '0) && pipe_resp.rsp.pair);
+
+  // RESPONSE PAIR FIELDS
+  response_pair_bit_a :
+  assert property (pipe_resp_valid && valid |-> (pipe_resp.rsp.pair == pipe_retire_info_d7.pair)
+      && (pipe_resp.rsp.applied -> slot.pair) && (!pipe_resp.rsp.pair -> !pipe_resp.rsp.half));
+
+  applied_cas_matches_a :
+  assert property (pipe_resp_valid && valid && pipe_resp.rsp.applied
+      && (pipe_retire_info_d7.op == OP_CAS) |-> pipe_resp.rsp.match);
+
+endmodule
+
+bind lam_lcache_retire lam_lcache_retire_chk lcache_retire_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .pipe_retire_valid_d7   (pipe_retire_valid_d7),
+    .pipe_retire_slot_d7    (pipe_retire_slot_d7),
+    .pipe_retire_info_d7    (pipe_retire_info_d7),
+    .pipe_tag_flags_valid   (pipe_tag_flags_valid),
+    .pipe_rbuf_wr_valid     (pipe_rbuf_wr_valid),
+    .pipe_rbuf_done_valid   (pipe_rbuf_done_valid),
+    .pipe_resp_valid        (pipe_resp_valid),
+    .pipe_resp              (pipe_resp),
+    .slice_csr_trace_valid  (slice_csr_trace_valid),
+    .slice_csr_trace        (slice_csr_trace),
+    .retire_park_valid      (retire_park_valid),
+    .retire_park_entry      (retire_park_entry),
+    .retire_park_vote       (retire_park_vote),
+    .retire_park_final      (retire_park_final),
+    .retire_pair_final_valid(retire_pair_final_valid),
+    .retire_pair_final_entry(retire_pair_final_entry)
+);
