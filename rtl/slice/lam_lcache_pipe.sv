@@ -295,7 +295,8 @@ module lam_lcache_pipe
     // The tag shows the poison only from D3 on, while slots on the entry
     // issued before then already have their state. The mark therefore goes
     // along with the line to D8 and reaches them by forwarding. A full WRITE
-    // replaces the line, so its own poison bit decides.
+    // replaces the line, so its own poison bit decides, but the probe or
+    // answer of a full WRITE half leaves the line and keeps the mark.
     always_comb begin
       if (producer[3]) begin
         forward_poison = poison_q[3];
@@ -316,7 +317,7 @@ module lam_lcache_pipe
 
     assign line_poison_d2 = slot_q[D2].reads_entry && forward_poison;
     assign keeps_poison = !((slot_q[D2].kind == SLOT_OP) && (slot_q[D2].req_kind.cls == CL_WRITE)
-        && slot_q[D2].req_kind.full);
+        && slot_q[D2].req_kind.full && !slot_q[D2].probe && !slot_q[D2].answer);
 
     always_ff @(posedge clk) begin
       if (valid_q[D2]) begin
