@@ -5,6 +5,7 @@ class lam_host_agent;
     int unsigned   gap;     // idle cycles before the request is presented
     bit            auto_tag;
     bit            cached;  // READ_S served from the copy, EVICT dropped when no copy is held
+    bit            same_tag;  // takes the tag of the message presented before it
   } item_t;
 
   // A READ_S from its presentation until its response. Its response is kept
@@ -32,6 +33,7 @@ class lam_host_agent;
   item_t queue[$];
   int unsigned gap_count;
   bit [TAG_W-1:0] next_tag;
+  logic [TAG_W-1:0] last_tag;
 
   // RESPONSE CHANNEL BEHAVIOUR
   int unsigned rsp_ready_permille = 1000;
@@ -109,6 +111,24 @@ class lam_host_agent;
     item.gap = gap;
     item.auto_tag = auto_tag;
     item.cached = cached;
+    queue.push_back(item);
+  endfunction
+
+  // Two messages that follow each other at the port with nothing between
+  // them, the second after the given idle cycles. With auto_tag the first
+  // takes the next tag and the second the same one, unless new_tag gives it
+  // a tag of its own.
+  function void push_pair(lam_host_req_t first, lam_host_req_t second, int unsigned gap = 0,
+                          int unsigned between = 0, bit auto_tag = 1'b1, bit new_tag = 1'b0);
+    item_t item;
+    item.req = first;
+    item.gap = gap;
+    item.auto_tag = auto_tag;
+    queue.push_back(item);
+    item.req = second;
+    item.gap = between;
+    item.auto_tag = auto_tag && new_tag;
+    item.same_tag = auto_tag && !new_tag;
     queue.push_back(item);
   endfunction
 
@@ -371,6 +391,8 @@ class lam_host_agent;
       item.req.tag = next_tag;
       next_tag++;
     end
+    if (item.same_tag) item.req.tag = last_tag;
+    last_tag = item.req.tag;
     if (item.req.op == OP_READ_S) begin
       shared_read_t read;
       read.tag = item.req.tag;

@@ -134,6 +134,7 @@ class lam_scoreboard;
   bit ecc;
   bit cas128;
   bit bi = lam_cfg_pkg::LAM_BI;
+  bit pair = 1'b1;  // LAM_PAIR, set by the tests that send pairs
 
   int unsigned errors;
   int unsigned error_limit = 20;

@@ -28,6 +28,7 @@ package lam_test_pkg;
   `include "lam_tests_bi_walk.svh"
   `include "lam_tests_bi_lock.svh"
   `include "lam_tests_bi_mark.svh"
+  `include "lam_tests_pair_base.svh"
 
   function automatic lam_test create_test(string name);
     case (name)

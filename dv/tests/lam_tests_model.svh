@@ -135,6 +135,7 @@ class lam_port_monitor;
       foreach (open[rec.host][i]) begin
         lam_probe probe = open[rec.host][i];
         if (probe.traced || probe.req.tag != rec.tag || probe.req.op == OP_FLUSH) continue;
+        if (probe.req.pair && line_of(probe.req.addr) != rec.line) continue;
         probe.traced = 1'b1;
         probe.trace_cycle = cycle;
         probe.rec = rec;
@@ -153,6 +154,7 @@ class lam_port_monitor;
     foreach (open[h][i]) begin
       lam_probe probe = open[h][i];
       if (probe.req.tag != port.rsp.tag) continue;
+      if (port.rsp.pair && !(probe.req.pair && probe.req.addr[SLICE_BIT] == port.rsp.half)) continue;
       probe.responded = 1'b1;
       probe.response_cycle = cycle;
       probe.rsp = port.rsp;
