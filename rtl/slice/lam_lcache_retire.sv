@@ -109,6 +109,22 @@ module lam_lcache_retire
   assign answer = slot_d7.answer;
   assign pair_final = slot_d7.pair && !probe && has_response(slot_d7.kind);
 
+  // The TR_OP record of a probed half repeats the miss bit of its probe,
+  // kept by pair entry from the probe's D7 to the final slot's.
+  logic [PAIR_ENTRIES-1:0] probe_miss_q;
+  logic probed_miss;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_miss_q <= '0;
+    end else if (valid_d7 && probe) begin
+      probe_miss_q[slot_d7.pair_entry] <= (slot_d7.kind == SLOT_READ_RET);
+    end
+  end
+
+  assign probed_miss = pair_final && slot_d7.req_kind.pair
+      && (slot_d7.kind inside {SLOT_OP, SLOT_DROP}) && probe_miss_q[slot_d7.pair_entry];
+
   // STICKY FLAGS
   logic is_read;
   logic is_fetch;
@@ -375,7 +391,10 @@ module lam_lcache_retire
         trace.kind = (info_d7.op == OP_FLUSH) ? TR_FLUSH : TR_OP;
         request_record = 1'b1;
       end
-      SLOT_OP, SLOT_DROP: request_record = 1'b1;
+      SLOT_OP, SLOT_DROP: begin
+        trace.miss = probed_miss;
+        request_record = 1'b1;
+      end
       SLOT_FILL, SLOT_READ_RET: begin
         trace.miss = 1'b1;
         request_record = 1'b1;
@@ -529,9 +548,10 @@ module lam_lcache_retire
     end else begin
       slice_csr_trace_valid <= valid_d7;
       pipe_rbuf_done_valid <= valid_d7 && request_record;
-      pipe_evt_hit <= valid_d7 && (slot_d7.kind inside {SLOT_OP, SLOT_DROP}) && !probe;
-      pipe_evt_miss <= valid_d7 && (slot_d7.kind inside {SLOT_FILL, SLOT_READ_RET, SLOT_WRITE_MISS})
-          && !probe;
+      pipe_evt_hit <= valid_d7 && (slot_d7.kind inside {SLOT_OP, SLOT_DROP}) && !probe
+          && !probed_miss;
+      pipe_evt_miss <= valid_d7 && (((slot_d7.kind inside {SLOT_FILL, SLOT_READ_RET, SLOT_WRITE_MISS})
+          && !probe) || probed_miss);
       pipe_evt_writeback <= valid_d7
           && (slot_d7.kind inside {SLOT_EVICT, SLOT_POISON_WB, SLOT_FLUSH_WB});
       pipe_evt_fold <= valid_d7 && ((slot_d7.kind == SLOT_FOLD)
