@@ -425,11 +425,10 @@ module lam_lcache_issue
         slot.probe = 1'b1;
         slot.entry = ret_ctx.entry;
         slot.writes_entry = 1'b1;
-        slot.four_stage = ret_ctx.req_kind.four_stage;
         slot.no_update = ret_poisoned;
         issue_tag_update_valid = 1'b1;
         issue_tag_update.entry = ret_ctx.entry;
-        issue_tag_update.state = ret_poisoned ? CS_DIRTY : CS_CLEAN;
+        issue_tag_update.state = CS_DIRTY;
         issue_tag_update.fmt = ACC_NONE;
         issue_tag_update.poison = ret_poisoned;
         issue_tag_hosts_valid = 1'b1;
@@ -565,7 +564,7 @@ module lam_lcache_issue
         slot.grant = head_granted;
         slot.pair = pair_ctl;
         slot.pair_entry = rbuf_issue_pair_entry;
-        slot.applied = pair_ctl && (!head_pair || rbuf_issue_applied);
+        slot.applied = pair_ctl && (!head_pair || (rbuf_issue_decided && rbuf_issue_applied));
         issue_tag_update_valid = changes_class(head.kind.cls) && !op_no_update;
         issue_tag_hosts_valid = (head.kind.cls == CL_POSTED);
         issue_lock_final_valid = 1'b1;
@@ -576,8 +575,11 @@ module lam_lcache_issue
           issue_lock_final_fill = 1'b1;
           issue_lock_final_entry = head.entry;
         end
+        // Probes and answers run as single-stage slots, and neither writes
+        // a result.
         if (!head_final) begin
           slot.probe = 1'b1;
+          slot.four_stage = 1'b0;
           slot.no_update = op_poisoned;
           successor_spaced = 1'b0;
           issue_tag_update_valid = 1'b0;
@@ -587,6 +589,8 @@ module lam_lcache_issue
         end else if (head_answer) begin
           slot.answer = 1'b1;
           slot.pair_out = rbuf_issue_pair_out;
+          slot.four_stage = 1'b0;
+          successor_spaced = 1'b0;
           slot.no_update = op_poisoned;
           issue_tag_update_valid = 1'b0;
         end

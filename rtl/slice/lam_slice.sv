@@ -931,22 +931,20 @@ module lam_slice
       .pipe_evt_writeback       (pipe_evt_writeback),
       .pipe_evt_fold            (pipe_evt_fold),
       .pipe_evt_grant_refused   (pipe_evt_grant_refused),
+      .retire_park_valid        (retire_park_valid),
+      .retire_park_entry        (retire_park_entry),
+      .retire_park_rbuf         (retire_park_rbuf),
+      .retire_park_vote         (retire_park_vote),
+      .retire_park_out          (retire_park_out),
+      .retire_park_final        (retire_park_final),
+      .retire_pair_final_valid  (retire_pair_final_valid),
+      .retire_pair_final_entry  (retire_pair_final_entry),
+      .pipe_evt_pair_applied    (pipe_evt_pair_applied),
+      .pipe_evt_pair_failed     (pipe_evt_pair_failed),
+      .pipe_evt_pair_retry      (pipe_evt_pair_retry),
       .pipe_fflags_valid        (pipe_fflags_valid),
       .pipe_fflags              (pipe_fflags)
   );
-
-  // Retirement does not report pair halves yet.
-  assign retire_park_valid = 1'b0;
-  assign retire_park_entry = '0;
-  assign retire_park_rbuf = '0;
-  assign retire_park_vote = '0;
-  assign retire_park_out = PO_RETRY;
-  assign retire_park_final = 1'b0;
-  assign retire_pair_final_valid = 1'b0;
-  assign retire_pair_final_entry = '0;
-  assign pipe_evt_pair_applied = 1'b0;
-  assign pipe_evt_pair_failed = 1'b0;
-  assign pipe_evt_pair_retry = 1'b0;
 
   // TWO-LINE OPERATIONS
   if (LAM_PAIR) begin : gen_pair
