@@ -968,6 +968,100 @@ void lam_model_op(int host, const svBitVecVal *req, int miss, int mem_err, int g
   if (grant) take_grant(host, line, rsp);
 }
 
+/* TWO-LINE OPERATIONS */
+int lam_model_check(int host, const svBitVecVal *req) {
+  request_t request = unpack_request(req);
+  return check_request(host & (NUM_HOSTS - 1), &request);
+}
+
+/* The probe takes the line like an atomic, with the fill on a miss, and
+   changes nothing else. */
+int lam_model_probe(int host, const svBitVecVal *req, int miss, int mem_err) {
+  request_t request = unpack_request(req);
+  uint64_t line = (request.addr >> 6) & ((1ull << LINE_ADDR_BITS) - 1);
+  int size = etype_bytes(request.etype);
+  int offset = (int)(request.addr & 63);
+  cache_line_t *entry;
+  int vote = LAM_VOTE_YES;
+
+  (void)host;
+  entry = miss ? refill(line, mem_err) : current(line);
+  if (entry->acc_etype >= 0) {
+    model_error("accumulating line probed without a fold", line);
+    fold_line(entry);
+  }
+  if (miss && mem_err == MEM_ERROR)
+    vote = LAM_VOTE_MEM_ERR;
+  else if (request.op != OP_WRITE && entry->poison)
+    vote = LAM_VOTE_POISON;
+  else if (request.op == OP_CAS && memcmp(entry->data + offset, request.data + offset, size) != 0)
+    vote = LAM_VOTE_COMPARE;
+  return vote | (entry->poison ? LAM_VOTE_POISONED : 0);
+}
+
+/* Final slot of a WRITE or fetching half of an applied pair. The op is
+   applied even to a line poisoned since the probe, and a CAS stores its new
+   value. The op's own flags are left out on a poisoned line, as for a single
+   op. */
+void lam_model_pair_apply(int host, const svBitVecVal *req, svBitVecVal *rsp) {
+  request_t request = unpack_request(req);
+  uint64_t line = (request.addr >> 6) & ((1ull << LINE_ADDR_BITS) - 1);
+  int size = etype_bytes(request.etype);
+  int offset = (int)(request.addr & 63);
+  cache_line_t *entry = current(line);
+  uint8_t ret[LINE_BYTES];
+  unsigned flags = 0;
+  int poisoned = entry->poison;
+  int match = 0;
+  int i;
+
+  (void)host;
+  memset(ret, 0, sizeof(ret));
+  if (entry->acc_etype >= 0) {
+    model_error("accumulating line used by a pair half without a fold", line);
+    fold_line(entry);
+  }
+  if (request.op == OP_WRITE) {
+    int full = 1;
+    for (i = 0; i < LINE_BYTES; i++) {
+      if (request.mask[i])
+        entry->data[i] = request.data[i];
+      else
+        full = 0;
+    }
+    if (request.poison)
+      entry->poison = 1;
+    else if (full)
+      entry->poison = 0;
+    poisoned = 0;
+  } else {
+    memcpy(ret + offset, entry->data + offset, size);
+    flags = entry->sticky;
+    entry->sticky = 0;
+    if (request.op == OP_CAS) {
+      for (i = 0; i < size; i++) entry->data[offset + i] = request.data[(offset ^ 32) + i];
+      match = 1;
+    } else {
+      unsigned own = fetching_op(entry, &request, &match);
+      if (!poisoned) flags |= own;
+    }
+  }
+  set_response(rsp, request.tag, ST_OK, poisoned, match, flags, ret);
+}
+
+/* Element of the request in the line as it is, and the line's poison */
+int lam_model_element(const svBitVecVal *req, svBitVecVal *data) {
+  request_t request = unpack_request(req);
+  uint64_t line = (request.addr >> 6) & ((1ull << LINE_ADDR_BITS) - 1);
+  int size = etype_bytes(request.etype);
+  int offset = (int)(request.addr & 63);
+  cache_line_t *entry = current(line);
+
+  memset(data, 0, 16 * sizeof(svBitVecVal));
+  vec_set_bytes(data, 8 * offset, entry->data + offset, size);
+  return entry->poison;
+}
+
 int lam_model_fold(const svBitVecVal *line) {
   return (int)fold_line(current(line_arg(line)));
 }

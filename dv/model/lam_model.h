@@ -45,6 +45,16 @@ int lam_model_line_state(const svBitVecVal *line, svBitVecVal *data, svBitVecVal
 int lam_model_fflags(int slice);
 int lam_model_error_count(void);
 
+/* TWO-LINE OPERATIONS */
+/* lam_model_probe returns a vote, with LAM_VOTE_POISONED set if the line is
+   poisoned after the probe. */
+enum { LAM_VOTE_YES, LAM_VOTE_POISON, LAM_VOTE_COMPARE, LAM_VOTE_MEM_ERR };
+#define LAM_VOTE_POISONED 0x10
+int lam_model_check(int host, const svBitVecVal *req);
+int lam_model_probe(int host, const svBitVecVal *req, int miss, int mem_err);
+void lam_model_pair_apply(int host, const svBitVecVal *req, svBitVecVal *rsp);
+int lam_model_element(const svBitVecVal *req, svBitVecVal *data);
+
 /* HOLDERS */
 void lam_model_record(int host, const svBitVecVal *line, int op, int status, int grant);
 void lam_model_bi_end(int host, const svBitVecVal *line);

@@ -18,8 +18,8 @@ import "DPI-C" function void lam_model_mem_read(input bit [34:0] line, output bi
 // TRACE REPLAY
 // mem_err: 0 OKAY, 1 SLVERR or DECERR, 2 OKAY but the slice was contained (read taken as poisoned)
 // grant: the record's grant bit, carried into the response if the model allows it
-import "DPI-C" function void lam_model_op(input int host, input bit [644:0] req, input int miss,
-                                          input int mem_err, input int grant, output bit [530:0] rsp);
+import "DPI-C" function void lam_model_op(input int host, input bit [645:0] req, input int miss,
+                                          input int mem_err, input int grant, output bit [533:0] rsp);
 import "DPI-C" function int lam_model_fold(input bit [34:0] line);
 import "DPI-C" function int lam_model_writeback(input bit [34:0] line, input int flush,
                                                 input int host);
@@ -29,8 +29,18 @@ import "DPI-C" function void lam_model_wb_error(input bit [34:0] line, input int
 import "DPI-C" function int lam_model_wb_hosts(input bit [34:0] line);
 import "DPI-C" function void lam_model_flag_set(input int slice, input int hosts);
 import "DPI-C" function int lam_model_flag(input int slice);
-import "DPI-C" function int lam_model_flush(input int host, input int slice, input bit [644:0] req,
-                                            input int wb_err, output bit [530:0] rsp);
+import "DPI-C" function int lam_model_flush(input int host, input int slice, input bit [645:0] req,
+                                            input int wb_err, output bit [533:0] rsp);
+
+// TWO-LINE OPERATIONS
+// lam_model_probe returns the half's vote from its line in bits [3:0] (0 yes, 1 line poisoned,
+// 2 CAS compare failed, 3 fill error) and the line's poison after the probe in bit 4.
+import "DPI-C" function int lam_model_check(input int host, input bit [645:0] req);
+import "DPI-C" function int lam_model_probe(input int host, input bit [645:0] req, input int miss,
+                                            input int mem_err);
+import "DPI-C" function void lam_model_pair_apply(input int host, input bit [645:0] req,
+                                                  output bit [533:0] rsp);
+import "DPI-C" function int lam_model_element(input bit [645:0] req, output bit [511:0] data);
 
 // STATE
 import "DPI-C" function int lam_model_line_state(input bit [34:0] line, output bit [1023:0] data,

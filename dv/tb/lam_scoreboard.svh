@@ -1,3 +1,15 @@
+// A half's vote, as the replay finds it
+typedef enum {
+  VOTE_YES,
+  VOTE_POISON,
+  VOTE_COMPARE,
+  VOTE_MEM_ERR,
+  VOTE_RETRY,
+  VOTE_INTAKE
+} lam_vote_e;
+
+typedef class lam_event;
+
 class lam_txn;
   int unsigned host;
   lam_host_req_t req;
@@ -16,6 +28,17 @@ class lam_txn;
   longint unsigned response_cycle;
   bit may_refuse;  // READ_S: a condition that allows grant 0 held at some cycle
   bit refuse_if_marked;  // READ_S: its host may have been marked while it was open
+  // two-line operations
+  bit port_err;  // failed the pair checks of its port
+  lam_txn partner;  // the other half of an admitted pair
+  bit probed;
+  lam_vote_e vote;  // of a WRITE or fetching half, at its probe
+  bit entry_seen;
+  logic [PAIR_IDX_W-1:0] entry;
+  lam_event op_event;  // its TR_OP, once routed to the replay
+  int unsigned halves_played;  // records of a FLUSH that failed the pair checks
+  bit torn_done;
+  logic [63:0] torn_version;
 endclass
 
 class lam_write_job;
@@ -80,6 +103,7 @@ class lam_event;
   int unsigned extent;
   lam_extent_t value;
   logic [NUM_HOSTS-1:0] hosts;  // EV_MARK, EV_UNMARK
+  bit pair_step;  // the TR_OP that completes a pair, played with its partner's
 endclass
 
 // The BI channels and the APB requester as seen at one edge.
@@ -196,6 +220,7 @@ class lam_scoreboard;
     this.half = half;
     this.ecc = ecc;
     this.cas128 = cas128;
+    torn = new(this);
   endfunction
 
   function void fail(string message);
@@ -224,6 +249,7 @@ class lam_scoreboard;
     txn.index = accept_count[host]++;
     txn.accept_cycle = cycle;
     outstanding[host].push_back(txn);
+    pair_accept(txn);
     bi_accept(txn);
     for (int s = 0; s < NUM_SLICES; s++) begin
       if (req.op != OP_FLUSH && s != slice_of(line_of(req.addr))) continue;
@@ -240,13 +266,7 @@ class lam_scoreboard;
 
   function void response(int unsigned host, lam_host_rsp_t rsp, longint unsigned present_cycle,
                          longint unsigned cycle);
-    lam_txn txn;
-    for (int i = 0; i < outstanding[host].size(); i++) begin
-      if (!outstanding[host][i].responded && outstanding[host][i].req.tag == rsp.tag) begin
-        txn = outstanding[host][i];
-        break;
-      end
-    end
+    lam_txn txn = find_response(host, rsp);
     if (txn == null) begin
       fail($sformatf("host %0d: response with tag %0d and no request outstanding", host, rsp.tag));
       return;
@@ -289,7 +309,31 @@ class lam_scoreboard;
       if (last_latency[host] > max_hit_latency) max_hit_latency = last_latency[host];
     end
     bi_response(txn);
+    torn.response(txn);
     if (txn.expected_valid) compare(txn);
+  endfunction
+
+  // The request of a response is the first one unanswered with its tag,
+  // and with its pair and half where those tell the halves of a pair apart.
+  // The two halves of an admitted pair may answer in either order, but any
+  // other request with the tag answers only after every earlier one.
+  function lam_txn find_response(int unsigned host, lam_host_rsp_t rsp);
+    lam_txn first;
+    lam_txn txn;
+    for (int i = 0; i < outstanding[host].size(); i++) begin
+      lam_txn candidate = outstanding[host][i];
+      if (candidate.responded || candidate.req.tag != rsp.tag) continue;
+      if (first == null) first = candidate;
+      if (rsp.pair == candidate.req.pair && (!rsp.pair || rsp.half == candidate.req.addr[SLICE_BIT])) begin
+        txn = candidate;
+        break;
+      end
+    end
+    if (txn == null) return first;
+    if (first != txn && first != txn.partner)
+      fail($sformatf("host %0d: response for tag %0d %s (pair %b half %b) ahead of the earlier %s with that tag",
+                     host, rsp.tag, txn.req.op.name(), rsp.pair, rsp.half, first.req.op.name()));
+    return txn;
   endfunction
 
   // A poisoned line has no defined data, so the data of a poisoned response
@@ -307,6 +351,9 @@ class lam_scoreboard;
     if (act.match !== exp.match) diff = {diff, $sformatf(" match %b, expected %b", act.match, exp.match)};
     if (act.grant !== exp.grant) diff = {diff, $sformatf(" grant %b, expected %b", act.grant, exp.grant)};
     if (act.flags !== exp.flags) diff = {diff, $sformatf(" flags %b, expected %b", act.flags, exp.flags)};
+    if (act.pair !== exp.pair) diff = {diff, $sformatf(" pair %b, expected %b", act.pair, exp.pair)};
+    if (act.half !== exp.half) diff = {diff, $sformatf(" half %b, expected %b", act.half, exp.half)};
+    if (act.applied !== exp.applied) diff = {diff, $sformatf(" applied %b, expected %b", act.applied, exp.applied)};
     if (!exp.poison) begin
       for (int i = 0; i < DATA_W / 64; i++) begin
         if (act.data[64*i+:64] !== exp.data[64*i+:64]) begin
@@ -331,13 +378,18 @@ class lam_scoreboard;
   endfunction
 
   // TRACE PORT
-  function lam_txn find_traced(int unsigned host, logic [TAG_W-1:0] tag, bit flush);
+  // The halves of a pair share their tag, so a record is matched by its
+  // line first.
+  function lam_txn find_traced(int unsigned host, logic [TAG_W-1:0] tag, bit flush, line_t line = '0);
+    lam_txn first;
     for (int i = 0; i < outstanding[host].size(); i++) begin
       lam_txn txn = outstanding[host][i];
       if (txn.req.tag != tag || txn.traced) continue;
-      if (flush == (txn.req.op == OP_FLUSH)) return txn;
+      if (flush != (txn.req.op == OP_FLUSH)) continue;
+      if (flush || line_of(txn.req.addr) == line) return txn;
+      if (first == null) first = txn;
     end
-    return null;
+    return first;
   endfunction
 
   function lam_write_job add_write_job(int slice, lam_trace_kind_e kind, line_t line);
@@ -373,10 +425,11 @@ class lam_scoreboard;
     if (rec.grant && !(rec.kind == TR_OP && rec.op == OP_READ_S))
       fail($sformatf("trace %0d: %s %s record of line 0x%0h with grant 1", slice, rec.kind.name(), rec.op.name(),
                      rec.line));
+    pair_fields(slice, rec);
 
     case (rec.kind)
       TR_OP: begin
-        lam_txn txn = find_traced(rec.host, rec.tag, 1'b0);
+        lam_txn txn = find_traced(rec.host, rec.tag, 1'b0, rec.line);
         op_records[slice]++;
         status_records[slice][rec.status]++;
         if (rec.miss) miss_records[slice]++;
@@ -395,8 +448,15 @@ class lam_scoreboard;
         check_fields(slice, rec, txn);
         if (!status_is_error(rec.status)) check_order(rec, txn);
         bi_record(slice, rec, txn);
-        // The write response may already be in, and is matched at once.
-        if (rec.miss && rec.op == OP_WRITE) begin
+        pair_record(slice, rec, txn);
+        // A WRITE or fetching half reads its line at its probe, and never
+        // writes memory itself.
+        if (txn.partner != null && txn.req.op != OP_READ) begin
+          if (rec.miss)
+            fail($sformatf("trace %0d: TR_OP of the %s half of host %0d tag %0d with miss 1", slice, rec.op.name(),
+                           rec.host, rec.tag));
+        end else if (rec.miss && rec.op == OP_WRITE) begin
+          // The write response may already be in, and is matched at once.
           owner_writes[rec.line]++;
           ev.job = add_write_job(slice, TR_OP, rec.line);
         end else if (rec.miss) begin
@@ -443,12 +503,15 @@ class lam_scoreboard;
       TR_FOLD: begin
         if (!combine) fail($sformatf("trace %0d: TR_FOLD in a build without accumulation", slice));
       end
+      TR_PROBE: begin
+        if (!probe_record(slice, rec, ev)) return;
+      end
       default: begin
         fail($sformatf("trace %0d: record kind %0d is not defined", slice, rec.kind));
         return;
       end
     endcase
-    replay.push_back(ev);
+    route(ev);
   endfunction
 
   function void check_fields(int slice, lam_trace_t rec, lam_txn txn);
@@ -621,6 +684,14 @@ class lam_scoreboard;
     case (ev.rec.kind)
       TR_OP: begin
         int mem_err = 0;
+        if (ev.pair_step) begin
+          play_pair(ev);
+          return;
+        end
+        if (ev.txn.port_err) begin
+          play_port_error(ev);
+          return;
+        end
         if (ev.has_read) begin
           check_read(ev);
           mem_err = ev.read.resp[1] ? 1 : ev.read.contained ? 2 : 0;
@@ -641,6 +712,7 @@ class lam_scoreboard;
         if (ev.job != null) check_image(ev);
       end
       TR_FLUSH: play_flush(ev);
+      TR_PROBE: play_probe(ev);
       TR_FOLD: begin
         flags = lam_model_fold(line);
         check_record(ev, ST_OK, ev.rec.poison, 5'(flags));
@@ -723,6 +795,10 @@ class lam_scoreboard;
     lam_status_e half;
     int done;
 
+    if (ev.txn.port_err) begin
+      play_port_error(ev);
+      return;
+    end
     flush_write_failed(ev, waited, free);
     if (!decode) begin
       for (int i = flag_failures[slice].size() - 1; i >= 0; i--) begin
@@ -780,6 +856,373 @@ class lam_scoreboard;
       fail($sformatf("line 0x%0h: memory after the %s write (response %0d) differs from the model in %s", ev.job.line,
                      ev.rec.kind.name(), ev.job.final_resp,
                      model_poison != int'(ev.job.image_poison) ? "poison" : "data"));
+  endfunction
+
+  // TWO-LINE OPERATIONS
+  // The port decides on a first half when the next message arrives, so
+  // the scoreboard pairs the messages of a host as they are accepted. The
+  // replay of a line stops at a half's TR_OP until its partner's TR_OP has
+  // come. The records behind it wait in held, and a FLUSH half waits while
+  // a line of its slice is held, so that it follows its walk writebacks.
+  lam_txn first_open[NUM_HOSTS];  // a first half whose next message has not come
+  lam_event held[line_t][$];
+  lam_event held_flushes[NUM_SLICES][$];
+  lam_txn probe_open[line_t];  // a half between its TR_PROBE and TR_OP records
+  lam_txn entry_user[PAIR_ENTRIES];  // a half of the pair that uses the entry
+  int unsigned entry_ops[PAIR_ENTRIES];  // TR_OP records of that pair so far
+  lam_torn_check torn;
+  longint unsigned pair_steps;
+  longint unsigned pairs_applied;
+  longint unsigned probe_records;
+  longint unsigned port_errors;
+
+  function bit own_request_error(lam_host_req_t req);
+    int unsigned size = 1 << etype_log2_bytes(req.etype);
+    return is_fetching(req.op) && (req.poison || int'(req.addr[LINE_OFFSET_W-1:0]) % size != 0);
+  endfunction
+
+  function bit pair_closes(lam_host_req_t first, lam_host_req_t second);
+    return second.pair && second.addr[SLICE_BIT] && second.tag == first.tag && second.op == first.op
+           && second.etype == first.etype && second.addr[ADDR_W-1:SLICE_BIT+1] == first.addr[ADDR_W-1:SLICE_BIT+1]
+           && pair_form(first.op, first.etype, cas128) && !own_request_error(first) && !own_request_error(second);
+  endfunction
+
+  // The message after a first half closes it, whatever its fields.
+  function void pair_accept(lam_txn txn);
+    lam_txn first = first_open[txn.host];
+    first_open[txn.host] = null;
+    if (first != null) begin
+      if (pair_closes(first.req, txn.req)) begin
+        first.partner = txn;
+        txn.partner = first;
+      end else begin
+        first.port_err = 1'b1;
+        txn.port_err = 1'b1;
+        port_errors += 2;
+      end
+      return;
+    end
+    if (!txn.req.pair) return;
+    if (pair && !txn.req.addr[SLICE_BIT]) begin
+      first_open[txn.host] = txn;
+    end else begin
+      txn.port_err = 1'b1;
+      port_errors++;
+    end
+  endfunction
+
+  function void pair_fields(int slice, lam_trace_t rec);
+    if (!rec.pair && rec.pair_entry != '0)
+      fail($sformatf("trace %0d: %s record of line 0x%0h with pair 0 and pair_entry %0d", slice, rec.kind.name(),
+                     rec.line, rec.pair_entry));
+    if (rec.applied && !(rec.kind == TR_OP && rec.pair))
+      fail($sformatf("trace %0d: %s record of line 0x%0h with applied 1 and pair %b", slice, rec.kind.name(),
+                     rec.line, rec.pair));
+    if (rec.pair && !(rec.kind inside {TR_OP, TR_PROBE}))
+      fail($sformatf("trace %0d: %s record of line 0x%0h with pair 1", slice, rec.kind.name(), rec.line));
+    if (!pair && (rec.pair || rec.kind == TR_PROBE))
+      fail($sformatf("trace %0d: %s record of line 0x%0h with pair %b in a build without LAM_PAIR", slice,
+                     rec.kind.name(), rec.line, rec.pair));
+  endfunction
+
+  function void pair_entry_use(int slice, lam_trace_t rec, lam_txn txn);
+    logic [PAIR_IDX_W-1:0] entry = rec.pair_entry;
+    if (txn.entry_seen && txn.entry != entry)
+      fail($sformatf("trace %0d: host %0d tag %0d has records in pair entries %0d and %0d", slice, rec.host, rec.tag,
+                     txn.entry, entry));
+    if (txn.partner.entry_seen && txn.partner.entry != entry)
+      fail($sformatf("trace %0d: the halves of host %0d tag %0d are in pair entries %0d and %0d", slice, rec.host,
+                     rec.tag, txn.partner.entry, entry));
+    if (!txn.entry_seen && !txn.partner.entry_seen) begin
+      if (entry_user[entry] != null)
+        fail($sformatf("trace %0d: pair entry %0d used by host %0d tag %0d while host %0d tag %0d still has records",
+                       slice, entry, rec.host, rec.tag, entry_user[entry].host, entry_user[entry].req.tag));
+      entry_user[entry] = txn;
+      entry_ops[entry] = 0;
+    end
+    txn.entry_seen = 1'b1;
+    txn.entry = entry;
+  endfunction
+
+  // At a TR_OP record, as it comes
+  function void pair_record(int slice, lam_trace_t rec, lam_txn txn);
+    if (probe_open.exists(rec.line) && probe_open[rec.line] != txn)
+      fail($sformatf("trace %0d: TR_OP of host %0d tag %0d on line 0x%0h between the TR_PROBE and TR_OP of host %0d tag %0d",
+                     slice, rec.host, rec.tag, rec.line, probe_open[rec.line].host, probe_open[rec.line].req.tag));
+    if (txn.partner == null) begin
+      if (rec.pair)
+        fail($sformatf("trace %0d: TR_OP of host %0d tag %0d %s with pair 1, which is no half of an admitted pair",
+                       slice, rec.host, rec.tag, rec.op.name()));
+      return;
+    end
+    if (!rec.pair)
+      fail($sformatf("trace %0d: TR_OP of the half of host %0d tag %0d on line 0x%0h with pair 0", slice, rec.host,
+                     rec.tag, rec.line));
+    pair_entry_use(slice, rec, txn);
+    if (entry_user[txn.entry] == txn || entry_user[txn.entry] == txn.partner) begin
+      if (++entry_ops[txn.entry] == NUM_SLICES) entry_user[txn.entry] = null;
+    end
+    if (probe_open.exists(rec.line) && probe_open[rec.line] == txn) probe_open.delete(rec.line);
+    if (txn.req.op != OP_READ && !status_is_error(rec.status) && !txn.probed)
+      fail($sformatf("trace %0d: TR_OP of the %s half of host %0d tag %0d without its TR_PROBE", slice,
+                     rec.op.name(), rec.host, rec.tag));
+    if (status_is_error(rec.status) && txn.probed)
+      fail($sformatf("trace %0d: the half of host %0d tag %0d has a TR_PROBE and the intake error %s", slice,
+                     rec.host, rec.tag, rec.status.name()));
+    if (txn.req.op == OP_WRITE) torn.write_record(slice, rec, txn);
+  endfunction
+
+  // A TR_PROBE is matched to the half of its host, tag and line, and takes
+  // that half's memory read. It returns 0 if it matched nothing.
+  function bit probe_record(int slice, lam_trace_t rec, lam_event ev);
+    lam_txn txn;
+    probe_records++;
+    foreach (outstanding[rec.host][i]) begin
+      lam_txn candidate = outstanding[rec.host][i];
+      if (candidate.req.tag != rec.tag || candidate.partner == null || candidate.probed || candidate.traced) continue;
+      if (line_of(candidate.req.addr) != rec.line) continue;
+      txn = candidate;
+      break;
+    end
+    if (txn == null) begin
+      fail($sformatf("trace %0d: TR_PROBE for host %0d tag %0d line 0x%0h with no half of a pair waiting for it",
+                     slice, rec.host, rec.tag, rec.line));
+      return 1'b0;
+    end
+    txn.probed = 1'b1;
+    ev.txn = txn;
+    if (txn.req.op == OP_READ)
+      fail($sformatf("trace %0d: TR_PROBE of the READ half of host %0d tag %0d", slice, rec.host, rec.tag));
+    if (rec.op != txn.req.op || rec.etype != txn.req.etype || !rec.pair)
+      fail($sformatf("trace %0d: TR_PROBE of host %0d tag %0d carries %s.%s pair %b, the half is %s.%s", slice,
+                     rec.host, rec.tag, rec.op.name(), rec.etype.name(), rec.pair, txn.req.op.name(),
+                     txn.req.etype.name()));
+    if (probe_open.exists(rec.line))
+      fail($sformatf("trace %0d: TR_PROBE of host %0d tag %0d on line 0x%0h between the TR_PROBE and TR_OP of host %0d tag %0d",
+                     slice, rec.host, rec.tag, rec.line, probe_open[rec.line].host, probe_open[rec.line].req.tag));
+    probe_open[rec.line] = txn;
+    pair_entry_use(slice, rec, txn);
+    if (rec.flags != '0 || rec.applied)
+      fail($sformatf("trace %0d: TR_PROBE of host %0d tag %0d with flags %b applied %b", slice, rec.host, rec.tag,
+                     rec.flags, rec.applied));
+    if (!(rec.status inside {ST_OK, ST_MEM_ERR, ST_RETRY}) || (rec.status == ST_RETRY && rec.miss)
+        || (rec.status == ST_MEM_ERR && !rec.miss))
+      fail($sformatf("trace %0d: TR_PROBE of host %0d tag %0d with status %s and miss %b", slice, rec.host, rec.tag,
+                     rec.status.name(), rec.miss));
+    if (rec.miss) take_read(slice, rec.line, ev);
+    return 1'b1;
+  endfunction
+
+  // REPLAY ORDER OF PAIRS
+  function bit held_in_slice(int slice);
+    foreach (held[line]) begin
+      if (slice_of(line) == slice) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function int unsigned held_events();
+    int unsigned count = 0;
+    foreach (held[line]) count += held[line].size();
+    foreach (held_flushes[s]) count += held_flushes[s].size();
+    return count;
+  endfunction
+
+  function void route(lam_event ev);
+    lam_event none[$];
+    if (ev.kind != EV_RECORD) begin
+      replay.push_back(ev);
+      return;
+    end
+    if (ev.rec.kind == TR_FLUSH) begin
+      if (held_in_slice(ev.slice)) held_flushes[ev.slice].push_back(ev);
+      else replay.push_back(ev);
+      return;
+    end
+    if (held.exists(ev.rec.line)) begin
+      held[ev.rec.line].push_back(ev);
+      return;
+    end
+    if (ev.rec.kind == TR_OP && ev.txn != null && ev.txn.partner != null) begin
+      lam_txn other = ev.txn.partner;
+      ev.txn.op_event = ev;
+      if (other.op_event == null) begin
+        held[ev.rec.line] = none;
+        return;
+      end
+      ev.pair_step = 1'b1;
+      replay.push_back(ev);
+      release_line(other.op_event.rec.line);
+      return;
+    end
+    replay.push_back(ev);
+  endfunction
+
+  function void release_line(line_t line);
+    lam_event waiting[$] = held[line];
+    lam_event flushes[$];
+    int slice = slice_of(line);
+    held.delete(line);
+    foreach (waiting[i]) route(waiting[i]);
+    if (held_in_slice(slice)) return;
+    flushes = held_flushes[slice];
+    held_flushes[slice].delete();
+    foreach (flushes[i]) route(flushes[i]);
+  endfunction
+
+  // REPLAY OF PAIRS
+  function lam_vote_e probe_vote(int code);
+    case (code & 'hF)
+      0: return VOTE_YES;
+      1: return VOTE_POISON;
+      2: return VOTE_COMPARE;
+      default: return VOTE_MEM_ERR;
+    endcase
+  endfunction
+
+  // A probe that gave up its way wait read nothing.
+  function void play_probe(lam_event ev);
+    lam_txn txn = ev.txn;
+    int mem_err = 0;
+    int code;
+    if (ev.rec.status == ST_RETRY) begin
+      txn.vote = VOTE_RETRY;
+      return;
+    end
+    if (ev.has_read) begin
+      check_read(ev);
+      mem_err = ev.read.resp[1] ? 1 : ev.read.contained ? 2 : 0;
+    end
+    code = lam_model_probe(int'(txn.host), txn.req, int'(ev.rec.miss), mem_err);
+    txn.vote = probe_vote(code);
+    check_record(ev, mem_err == 1 ? ST_MEM_ERR : ST_OK, 1'((code >> 4) & 1), '0);
+  endfunction
+
+  function void play_pair(lam_event ev);
+    lam_event events[NUM_SLICES];
+    lam_vote_e votes[NUM_SLICES];
+    lam_status_e intake[NUM_SLICES];
+    bit applied;
+
+    events[ev.txn.req.addr[SLICE_BIT]] = ev;
+    events[ev.txn.partner.req.addr[SLICE_BIT]] = ev.txn.partner.op_event;
+    pair_steps++;
+    for (int h = 0; h < NUM_SLICES; h++) begin
+      lam_txn txn = events[h].txn;
+      intake[h] = lam_status_e'(lam_model_check(int'(txn.host), txn.req));
+      if (intake[h] != ST_OK) votes[h] = VOTE_INTAKE;
+      else if (txn.req.op == OP_READ || !txn.probed) votes[h] = VOTE_YES;
+      else votes[h] = txn.vote;
+    end
+    if (intake[0] != intake[1])
+      fail($sformatf("pair of host %0d tag %0d: intake status %s in its first half and %s in its second",
+                     ev.txn.host, ev.txn.req.tag, intake[0].name(), intake[1].name()));
+    applied = votes[0] == VOTE_YES && votes[1] == VOTE_YES;
+    pairs_applied += applied;
+    if (verbose)
+      $display("[%0d] pair host %0d tag %0d %s votes %s %s applied %b", cycle, ev.txn.host, ev.txn.req.tag,
+               ev.txn.req.op.name(), votes[0].name(), votes[1].name(), applied);
+    for (int h = 0; h < NUM_SLICES; h++) play_half(events[h], applied, votes[h], votes[1-h], intake[h]);
+  endfunction
+
+  // A half is answered by the Outcomes of two-line operations: as its
+  // single-line operation if the pair is applied, else by its own no vote,
+  // or by its partner's if it voted yes.
+  function void play_half(lam_event ev, bit applied, lam_vote_e own, lam_vote_e other, lam_status_e intake);
+    lam_txn txn = ev.txn;
+    lam_host_rsp_t rsp = '0;
+    logic [DATA_W-1:0] element;
+    bit poisoned;
+
+    if (applied && txn.req.op == OP_READ) begin
+      int mem_err = 0;
+      if (ev.has_read) begin
+        check_read(ev);
+        mem_err = ev.read.resp[1] ? 1 : ev.read.contained ? 2 : 0;
+      end
+      lam_model_op(int'(txn.host), txn.req, int'(ev.rec.miss), mem_err, 0, rsp);
+    end else if (applied) begin
+      lam_model_pair_apply(int'(txn.host), txn.req, rsp);
+    end else begin
+      poisoned = lam_model_element(txn.req, element) != 0;
+      rsp.tag = txn.req.tag;
+      case (own)
+        VOTE_INTAKE: rsp.status = intake;
+        VOTE_POISON: begin
+          rsp.data = element;
+          rsp.poison = 1'b1;
+        end
+        VOTE_MEM_ERR: begin
+          rsp.status = ST_MEM_ERR;
+          rsp.poison = 1'b1;
+        end
+        VOTE_COMPARE: rsp.data = element;
+        VOTE_RETRY: rsp.status = ST_RETRY;
+        default: begin
+          if (other == VOTE_COMPARE) begin
+            rsp.data = element;
+            rsp.poison = poisoned;
+          end else if (other == VOTE_RETRY) begin
+            rsp.status = ST_RETRY;
+          end else begin
+            rsp.status = ST_NOT_APPLIED;
+            if (txn.req.op != OP_WRITE) begin
+              rsp.data = element;
+              rsp.poison = poisoned;
+            end
+          end
+        end
+      endcase
+    end
+    rsp.pair = 1'b1;
+    rsp.half = txn.req.addr[SLICE_BIT];
+    rsp.applied = applied;
+    check_record(ev, rsp.status, rsp.poison, rsp.flags);
+    if (ev.rec.applied != applied)
+      fail($sformatf("trace %0d: TR_OP of host %0d tag %0d line 0x%0h with applied %b, expected %b", ev.slice,
+                     ev.rec.host, ev.rec.tag, ev.rec.line, ev.rec.applied, applied));
+    expect_response(txn, rsp);
+  endfunction
+
+  // A message that failed the pair checks of its port is a request error of
+  // its own slice, or of both for a FLUSH, and echoes its pair bit.
+  function void play_port_error(lam_event ev);
+    lam_host_rsp_t rsp = '0;
+    check_record(ev, ST_REQUEST_ERR, 1'b0, '0);
+    if (ev.rec.pair || ev.rec.miss)
+      fail($sformatf("trace %0d: %s of host %0d tag %0d, which failed its port's pair checks, with pair %b miss %b",
+                     ev.slice, ev.rec.kind.name(), ev.rec.host, ev.rec.tag, ev.rec.pair, ev.rec.miss));
+    if (ev.txn.req.op == OP_FLUSH && ++ev.txn.halves_played < NUM_SLICES) return;
+    rsp.tag = ev.txn.req.tag;
+    rsp.status = ST_REQUEST_ERR;
+    rsp.pair = ev.txn.req.pair;
+    rsp.half = ev.txn.req.pair && ev.txn.req.addr[SLICE_BIT];
+    expect_response(ev.txn, rsp);
+  endfunction
+
+  function void pair_final_check();
+    foreach (held[line])
+      fail($sformatf("line 0x%0h: replay held at a pair half's TR_OP with %0d records behind it, its partner's TR_OP never came",
+                     line, held[line].size()));
+    foreach (held_flushes[s]) begin
+      if (held_flushes[s].size() > 0)
+        fail($sformatf("slice %0d: %0d TR_FLUSH records never replayed behind held lines", s, held_flushes[s].size()));
+    end
+    foreach (probe_open[line])
+      fail($sformatf("line 0x%0h: host %0d tag %0d has its TR_PROBE and no TR_OP", line, probe_open[line].host,
+                     probe_open[line].req.tag));
+  endfunction
+
+  function void pair_reset();
+    foreach (first_open[h]) first_open[h] = null;
+    held.delete();
+    foreach (held_flushes[s]) held_flushes[s].delete();
+    probe_open.delete();
+    foreach (entry_user[e]) begin
+      entry_user[e] = null;
+      entry_ops[e] = 0;
+    end
+    torn.reset();
   endfunction
 
   // BACK-INVALIDATION
@@ -1532,7 +1975,7 @@ class lam_scoreboard;
   // A poison rewrite may not have reached memory yet when its READ has
   // answered, so lines with an owner's write unanswered count as well.
   function int unsigned pending();
-    int unsigned count = replay.size();
+    int unsigned count = replay.size() + held_events();
     foreach (outstanding[h]) count += outstanding[h].size();
     foreach (owner_writes[line]) count += owner_writes[line];
     return count;
@@ -1568,6 +2011,7 @@ class lam_scoreboard;
     foreach (replay[i])
       fail($sformatf("%s record of line 0x%0h from %0d never replayed", replay[i].rec.kind.name(), replay[i].rec.line,
                      replay[i].cycle));
+    pair_final_check();
     foreach (reads[line]) begin
       if (reads[line].size() > 0)
         fail($sformatf("line 0x%0h: %0d memory reads with no miss record", line, reads[line].size()));
@@ -1597,6 +2041,7 @@ class lam_scoreboard;
     write_jobs.delete();
     write_results.delete();
     replay.delete();
+    pair_reset();
     flush_walk_errors.delete();
     foreach (contained[s]) begin
       contained[s] = 1'b0;

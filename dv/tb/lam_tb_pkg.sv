@@ -129,8 +129,10 @@ package lam_tb_pkg;
   `include "lam_lock_model.svh"
 
   typedef class lam_scoreboard;
+  typedef class lam_torn_check;
 
   `include "lam_scoreboard.svh"
+  `include "lam_torn_check.svh"
   `include "lam_bi_copies.svh"
   `include "lam_host_agent.svh"
   `include "lam_axi_mem.svh"

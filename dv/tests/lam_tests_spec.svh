@@ -1740,15 +1740,16 @@ class payload_layouts_test extends lam_spec_test;
     lam_axi_r_t r;
     start();
 
-    expect_bits("lam_host_req_t", $bits(lam_host_req_t), 645);
-    expect_bits("lam_host_rsp_t", $bits(lam_host_rsp_t), 531);
-    expect_bits("lam_trace_t", $bits(lam_trace_t), 84);
+    expect_bits("lam_host_req_t", $bits(lam_host_req_t), 646);
+    expect_bits("lam_host_rsp_t", $bits(lam_host_rsp_t), 534);
+    expect_bits("lam_trace_t", $bits(lam_trace_t), 91);
     expect_bits("lam_axi_ax_t", $bits(lam_axi_ax_t), 60);
     expect_bits("lam_axi_w_t", $bits(lam_axi_w_t), 578);
     expect_bits("lam_axi_b_t", $bits(lam_axi_b_t), 8);
     expect_bits("lam_axi_r_t", $bits(lam_axi_r_t), 522);
-    expect_bits("lam_slice_evt_t", NUM_EVENTS, 22);
+    expect_bits("lam_slice_evt_t", NUM_EVENTS, 26);
 
+    req = '0; req.pair = 1'b1; expect_field("req.pair", 1024'(req), 645, 645);
     req = '0; req.op = lam_op_e'('1); expect_field("req.op", 1024'(req), 644, 641);
     req = '0; req.etype = lam_etype_e'('1); expect_field("req.etype", 1024'(req), 640, 637);
     req = '0; req.addr = '1; expect_field("req.addr", 1024'(req), 636, 585);
@@ -1757,6 +1758,9 @@ class payload_layouts_test extends lam_spec_test;
     req = '0; req.mask = '1; expect_field("req.mask", 1024'(req), 575, 512);
     req = '0; req.data = '1; expect_field("req.data", 1024'(req), 511, 0);
 
+    rsp = '0; rsp.pair = 1'b1; expect_field("rsp.pair", 1024'(rsp), 533, 533);
+    rsp = '0; rsp.half = 1'b1; expect_field("rsp.half", 1024'(rsp), 532, 532);
+    rsp = '0; rsp.applied = 1'b1; expect_field("rsp.applied", 1024'(rsp), 531, 531);
     rsp = '0; rsp.tag = '1; expect_field("rsp.tag", 1024'(rsp), 530, 523);
     rsp = '0; rsp.status = lam_status_e'('1); expect_field("rsp.status", 1024'(rsp), 522, 520);
     rsp = '0; rsp.poison = 1'b1; expect_field("rsp.poison", 1024'(rsp), 519, 519);
@@ -1765,6 +1769,9 @@ class payload_layouts_test extends lam_spec_test;
     rsp = '0; rsp.flags = '1; expect_field("rsp.flags", 1024'(rsp), 516, 512);
     rsp = '0; rsp.data = '1; expect_field("rsp.data", 1024'(rsp), 511, 0);
 
+    rec = '0; rec.pair = 1'b1; expect_field("trace.pair", 1024'(rec), 90, 90);
+    rec = '0; rec.pair_entry = '1; expect_field("trace.pair_entry", 1024'(rec), 89, 85);
+    rec = '0; rec.applied = 1'b1; expect_field("trace.applied", 1024'(rec), 84, 84);
     rec = '0; rec.kind = lam_trace_kind_e'('1); expect_field("trace.kind", 1024'(rec), 83, 81);
     rec = '0; rec.host = '1; expect_field("trace.host", 1024'(rec), 80, 78);
     rec = '0; rec.tag = '1; expect_field("trace.tag", 1024'(rec), 77, 70);
@@ -1802,9 +1809,10 @@ class payload_layouts_test extends lam_spec_test;
     check(ET_S8 == 0 && ET_S16 == 1 && ET_S32 == 2 && ET_S64 == 3 && ET_U8 == 4 && ET_U16 == 5 && ET_U32 == 6
           && ET_U64 == 7 && ET_F16 == 8 && ET_BF16 == 9 && ET_F32 == 10 && ET_F64 == 11 && ET_B128 == 12,
           "element type values differ from the type table");
-    check(ST_OK == 0 && ST_DECODE_ERR == 1 && ST_ACCESS_ERR == 2 && ST_REQUEST_ERR == 3 && ST_MEM_ERR == 4,
+    check(ST_OK == 0 && ST_DECODE_ERR == 1 && ST_ACCESS_ERR == 2 && ST_REQUEST_ERR == 3 && ST_MEM_ERR == 4
+          && ST_RETRY == 5 && ST_NOT_APPLIED == 6,
           "status values differ from the status table");
-    check(TR_OP == 0 && TR_FOLD == 1 && TR_WRITEBACK == 2 && TR_FLUSH == 3 && TR_POISON_WB == 4,
+    check(TR_OP == 0 && TR_FOLD == 1 && TR_WRITEBACK == 2 && TR_FLUSH == 3 && TR_POISON_WB == 4 && TR_PROBE == 5,
           "trace kind values differ from the record kinds");
     check(ERR_DECODE == 0 && ERR_ACCESS == 1 && ERR_REQUEST == 2 && ERR_MEM_READ == 3 && ERR_MEM_WRITE == 4
           && ERR_WRITEBACK == 5 && ERR_ECC_CORR == 6 && ERR_ECC_UNCORR == 7 && ERR_BI_TIMEOUT == 8
