@@ -103,6 +103,7 @@ DV_TESTS := \
   bi_lock_reserve_after_refusal bi_lock_change_behind_evict bi_lock_recall_end bi_lock_unpin_backlog \
   bi_lock_mark_cleared \
   bi_mark_presented bi_mark_other_slice
+DV_TESTS += pair_ops pair_port_checks pair_reset
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test but the early-answer
@@ -121,6 +122,7 @@ DV_BUILD_TESTS_no_ecc := smoke ecc_single_bit ecc_double_bit registers
 DV_BUILD_TESTS_no_cas128 := smoke random_mix fetching_ops reset_traffic registers
 DV_BUILD_TESTS_no_bi := smoke random_mix request_errors reset_traffic registers target_read_s_hit bi_random \
   bi_registers_off
+DV_BUILD_TESTS_no_cas128 += pair_ops
 
 DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128 no_bi
 DV_BUILDS = $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),$(BUILD))

@@ -875,6 +875,9 @@ class lam_scoreboard;
   longint unsigned pairs_applied;
   longint unsigned probe_records;
   longint unsigned port_errors;
+  longint unsigned pair_applied_records[NUM_SLICES];  // TR_OP records of halves, as counters 23 to 25 count them
+  longint unsigned pair_failed_records[NUM_SLICES];
+  longint unsigned pair_retry_records[NUM_SLICES];
 
   function bit own_request_error(lam_host_req_t req);
     int unsigned size = 1 << etype_log2_bytes(req.etype);
@@ -958,6 +961,9 @@ class lam_scoreboard;
     if (!rec.pair)
       fail($sformatf("trace %0d: TR_OP of the half of host %0d tag %0d on line 0x%0h with pair 0", slice, rec.host,
                      rec.tag, rec.line));
+    if (rec.applied) pair_applied_records[slice]++;
+    else pair_failed_records[slice]++;
+    if (rec.status == ST_RETRY) pair_retry_records[slice]++;
     pair_entry_use(slice, rec, txn);
     if (entry_user[txn.entry] == txn || entry_user[txn.entry] == txn.partner) begin
       if (++entry_ops[txn.entry] == NUM_SLICES) entry_user[txn.entry] = null;
@@ -1991,6 +1997,9 @@ class lam_scoreboard;
       read_errors[s] = 0;
       write_miss_errors[s] = 0;
       writeback_errors[s] = 0;
+      pair_applied_records[s] = 0;
+      pair_failed_records[s] = 0;
+      pair_retry_records[s] = 0;
       for (int i = 0; i < 8; i++) begin
         kind_records[s][i] = 0;
         status_records[s][i] = 0;

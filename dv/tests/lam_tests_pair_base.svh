@@ -194,4 +194,444 @@ class lam_pair_test extends lam_spec_test;
     expect_half(probe.half[0], status0, applied, what);
     expect_half(probe.half[1], status1, applied, what);
   endfunction
+
+  // The same, where a build without LAM_PAIR answers every message with
+  // pair set as a request error on its own and the others as given in
+  // single.
+  function void expect_build(lam_pair_probe probe, lam_status_e status0, lam_status_e status1, int applied,
+                             string what, lam_status_e single = ST_OK);
+    if (pair_build) begin
+      expect_pair(probe, status0, status1, applied, what);
+      return;
+    end
+    for (int h = 0; h < NUM_SLICES; h++)
+      expect_half(probe.half[h], probe.half[h].req.pair ? ST_REQUEST_ERR : single, 0, {what, ", build without pairs"});
+  endfunction
+
+  // RANDOM PAIRS
+  function lam_etype_e random_form_etype(lam_op_e op);
+    lam_etype_e types[$];
+    for (int e = 0; e <= ET_B128; e++) begin
+      if (pair_form(op, lam_etype_e'(e), env.sb.cas128)) types.push_back(lam_etype_e'(e));
+    end
+    return types[$urandom_range(types.size() - 1)];
+  endfunction
+
+  function lam_pair_req_t random_pair(line_t line);
+    lam_op_e ops[] = '{OP_READ, OP_WRITE, OP_FETCH_ADD, OP_FETCH_FADD, OP_SWAP, OP_FETCH_MIN, OP_FETCH_MAX, OP_CAS};
+    lam_op_e op = ops[$urandom_range(ops.size() - 1)];
+    lam_etype_e etype = random_form_etype(op);
+    int unsigned count = LINE_BYTES >> etype_log2_bytes(etype);
+    return pair_req(op, etype, line, $urandom_range(count - 1), $urandom_range(count - 1),
+                    {$urandom, $urandom, $urandom, $urandom}, {$urandom, $urandom, $urandom, $urandom},
+                    {$urandom, $urandom, $urandom, $urandom}, {$urandom, $urandom, $urandom, $urandom});
+  endfunction
+
+  // PAIR COUNTERS
+  // Once the engine is idle, counters 22 to 25 of each slice against the
+  // TR_OP records of halves since the scoreboard's counts were cleared.
+  task automatic check_pair_counters(logic [APB_DATA_W-1:0] base[NUM_SLICES][4], string what);
+    logic [APB_DATA_W-1:0] value;
+    longint unsigned expected[4];
+    wait_quiet();
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      expected[1] = pair_build ? env.sb.pair_applied_records[s] : 0;
+      expected[2] = pair_build ? env.sb.pair_failed_records[s] : 0;
+      expected[3] = pair_build ? env.sb.pair_retry_records[s] : 0;
+      expected[0] = expected[1] + expected[2];
+      for (int i = 0; i < 4; i++) begin
+        read_counter(s, 22 + i, value);
+        check(value - base[s][i] == expected[i],
+              $sformatf("%s: slice %0d counter %0d rose by %0d, %0d expected", what, s, 22 + i, value - base[s][i],
+                        expected[i]));
+      end
+    end
+  endtask
+
+  task automatic read_pair_counters(output logic [APB_DATA_W-1:0] base[NUM_SLICES][4]);
+    wait_quiet();
+    env.sb.clear_counts();
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int i = 0; i < 4; i++) read_counter(s, 22 + i, base[s][i]);
+    end
+  endtask
 endclass
+
+// Every opcode and element type with a two-line form, applied on a miss and
+// on a hit, and not applied because a line is poisoned, a fill fails, a
+// compare fails in either half or both, or an intake error. A type without
+// a form in the build is a port error.
+class pair_ops_test extends lam_pair_test;
+  int unsigned turn;
+
+  task automatic run_pair(lam_pair_req_t pair, lam_status_e status0, lam_status_e status1, bit applied,
+                          string what);
+    lam_pair_probe probe = issue_pair(turn % NUM_HOSTS, pair, 0, turn % 3);
+    turn++;
+    wait_pair(probe);
+    expect_build(probe, status0, status1, applied, what);
+  endtask
+
+  function logic [127:0] element_of(logic [DATA_W-1:0] data, lam_host_req_t req);
+    int unsigned size = 1 << etype_log2_bytes(req.etype);
+    int unsigned offset = req.addr[LINE_OFFSET_W-1:0];
+    logic [127:0] value = '0;
+    for (int b = 0; b < size; b++) value[8*b+:8] = data[8*(offset+b)+:8];
+    return value;
+  endfunction
+
+  function lam_pair_req_t with_compare(lam_pair_req_t pair, logic [127:0] compare0, logic [127:0] compare1);
+    logic [127:0] compare[NUM_SLICES] = '{compare0, compare1};
+    for (int h = 0; h < NUM_SLICES; h++) begin
+      int unsigned size = 1 << etype_log2_bytes(pair.half[h].etype);
+      int unsigned offset = pair.half[h].addr[LINE_OFFSET_W-1:0];
+      for (int b = 0; b < size; b++) pair.half[h].data[8*(offset+b)+:8] = compare[h][8*b+:8];
+    end
+    return pair;
+  endfunction
+
+  function logic [127:0] swap_of(lam_host_req_t req);
+    int unsigned size = 1 << etype_log2_bytes(req.etype);
+    int unsigned offset = req.addr[LINE_OFFSET_W-1:0] ^ 32;
+    logic [127:0] value = '0;
+    for (int b = 0; b < size; b++) value[8*b+:8] = req.data[8*(offset+b)+:8];
+    return value;
+  endfunction
+
+  // A block whose lines hold the data given, untouched so far
+  function line_t loaded_block(ref logic [DATA_W-1:0] data[NUM_SLICES], input bit poison0 = 1'b0,
+                               input bit poison1 = 1'b0);
+    line_t block = fresh_line(0);
+    for (int h = 0; h < NUM_SLICES; h++) begin
+      data[h] = random_data();
+      env.mem.preload(half_line(block, h), data[h], h == 0 ? poison0 : poison1);
+    end
+    return block;
+  endfunction
+
+  function lam_pair_req_t random_of(lam_op_e op, lam_etype_e etype, line_t block);
+    int unsigned count = LINE_BYTES >> etype_log2_bytes(etype);
+    return pair_req(op, etype, block, $urandom_range(count - 1), $urandom_range(count - 1),
+                    {$urandom, $urandom, $urandom, $urandom}, {$urandom, $urandom, $urandom, $urandom},
+                    {$urandom, $urandom, $urandom, $urandom}, {$urandom, $urandom, $urandom, $urandom});
+  endfunction
+
+  task automatic one_type(lam_op_e op, lam_etype_e etype, int unsigned index);
+    string name = $sformatf("%s.%s", op.name(), etype.name());
+    logic [DATA_W-1:0] data[NUM_SLICES];
+    line_t block = loaded_block(data);
+    int unsigned bad = index % 2;  // the half that votes no
+    lam_pair_req_t pair = random_of(op, etype, block);
+
+    if (!pair_form(op, etype, env.sb.cas128)) begin
+      run_pair(pair, ST_REQUEST_ERR, ST_REQUEST_ERR, 0, {name, " without a two-line form"});
+      return;
+    end
+
+    // applied on a miss, then on a hit
+    if (op == OP_CAS) pair = with_compare(pair, element_of(data[0], pair.half[0]), element_of(data[1], pair.half[1]));
+    run_pair(pair, ST_OK, ST_OK, 1, {name, " applied, both lines missing"});
+    if (op == OP_CAS) begin
+      logic [127:0] stored[NUM_SLICES] = '{swap_of(pair.half[0]), swap_of(pair.half[1])};
+      pair = random_of(op, etype, block);
+      pair = with_compare(pair, stored[0], stored[1]);
+    end else if (op == OP_WRITE) begin
+      pair = pair_write(block, random_data(), random_data(), random_mask(), random_mask(), 1'b0, 1'b1);
+      pair.half[0].etype = etype;
+      pair.half[1].etype = etype;
+    end else begin
+      pair = random_of(op, etype, block);
+    end
+    run_pair(pair, ST_OK, ST_OK, 1, {name, " applied, both lines cached"});
+
+    // not applied
+    case (op)
+      OP_READ: begin
+        pair = random_of(op, etype, fresh_line(0));
+        for (int h = 0; h < NUM_SLICES; h++) pair.half[h].addr[POOL_ADDR_W+$urandom_range(3)] = 1'b1;
+        run_pair(pair, ST_DECODE_ERR, ST_DECODE_ERR, 0, {name, " with a decode error"});
+
+        block = loaded_block(data);
+        env.mem.read_err_lines[half_line(block, bad)] = 1;
+        run_pair(random_of(op, etype, block), bad ? ST_OK : ST_MEM_ERR, bad ? ST_MEM_ERR : ST_OK, 1,
+                 {name, " with a failed read, still applied"});
+      end
+      OP_WRITE: begin
+        block = loaded_block(data);
+        env.mem.read_err_lines[half_line(block, bad)] = 1;
+        run_pair(random_of(op, etype, block), bad ? ST_NOT_APPLIED : ST_MEM_ERR, bad ? ST_MEM_ERR : ST_NOT_APPLIED, 0,
+                 $sformatf("%s, fill of half %0d failed", name, bad));
+
+        pair = random_of(op, etype, fresh_line(0));
+        for (int h = 0; h < NUM_SLICES; h++) pair.half[h].addr[POOL_ADDR_W+1] = 1'b1;
+        run_pair(pair, ST_DECODE_ERR, ST_DECODE_ERR, 0, {name, " with a decode error"});
+      end
+      default: begin
+        block = loaded_block(data, bad == 0, bad == 1);
+        run_pair(random_of(op, etype, block), bad ? ST_NOT_APPLIED : ST_OK, bad ? ST_OK : ST_NOT_APPLIED, 0,
+                 $sformatf("%s, line of half %0d poisoned", name, bad));
+      end
+    endcase
+
+    // double compare and swap that fails in one half or both
+    if (op == OP_CAS) begin
+      block = loaded_block(data);
+      for (int wrong = 1; wrong <= 3; wrong++) begin
+        logic [127:0] compare[NUM_SLICES];
+        pair = random_of(op, etype, block);
+        for (int h = 0; h < NUM_SLICES; h++) begin
+          compare[h] = element_of(data[h], pair.half[h]);
+          if (wrong[h]) compare[h] = ~compare[h];
+        end
+        run_pair(with_compare(pair, compare[0], compare[1]), ST_OK, ST_OK, 0,
+                 $sformatf("%s, compare of %s failing", name, wrong == 3 ? "both halves" : wrong == 1 ? "half 0" : "half 1"));
+      end
+    end
+  endtask
+
+  virtual task run();
+    lam_op_e ops[] = '{OP_READ, OP_WRITE, OP_FETCH_ADD, OP_FETCH_FADD, OP_SWAP, OP_FETCH_MIN, OP_FETCH_MAX, OP_CAS};
+    logic [APB_DATA_W-1:0] base[NUM_SLICES][4];
+    int unsigned index = 0;
+
+    begin_pair();
+    read_pair_counters(base);
+    foreach (ops[o]) begin
+      lam_etype_e types[$];
+      if (ops[o] inside {OP_READ, OP_WRITE}) begin
+        types.push_back(ET_U64);
+        types.push_back(ops[o] == OP_READ ? ET_S8 : ET_F16);
+      end else begin
+        for (int e = 0; e <= ET_B128; e++) begin
+          if (pair_form(ops[o], lam_etype_e'(e), 1'b1)) types.push_back(lam_etype_e'(e));
+        end
+      end
+      foreach (types[t]) one_type(ops[o], types[t], index++);
+    end
+    check_pair_counters(base, "pair_ops");
+  endtask
+endclass
+
+// The port's pair checks: each way for the message after a first half to
+// spoil the pair, other messages after a first half, lone second halves and
+// FLUSH with pair set, each followed by a good pair from the same host. A
+// first half waits for the next message without holding up other hosts.
+class pair_port_checks_test extends lam_pair_test;
+  int unsigned turn;
+
+  function int unsigned next_host();
+    return turn++ % NUM_HOSTS;
+  endfunction
+
+  task automatic good_pair(int unsigned host, string what);
+    lam_pair_probe probe = issue_pair(host, pair_read(fresh_line(0)));
+    wait_pair(probe);
+    expect_build(probe, ST_OK, ST_OK, 1, {"good pair after ", what});
+  endtask
+
+  task automatic faults();
+    for (int f = PAIR_TAG; f <= PAIR_POISON_SECOND; f++) begin
+      lam_pair_fault_e fault = lam_pair_fault_e'(f);
+      int unsigned host = next_host();
+      lam_pair_req_t pair;
+      lam_pair_probe probe;
+      if (fault >= PAIR_MISALIGNED_FIRST) begin
+        pair = pair_req($urandom_range(1) ? OP_FETCH_ADD : OP_CAS, ET_U64, fresh_line(0), $urandom_range(7),
+                        $urandom_range(7));
+      end else begin
+        pair = random_pair(fresh_line(0));
+        if (fault == PAIR_ETYPE && pair.half[0].etype == ET_B128) pair = pair_read(fresh_line(0));
+      end
+      probe = issue_broken(host, pair, fault, 0, $urandom_range(3));
+      wait_pair(probe);
+      expect_build(probe, ST_REQUEST_ERR, ST_REQUEST_ERR, 0, {fault.name(), " ", pair.half[0].op.name()},
+                   fault == PAIR_NOT_PAIR ? ST_OK : ST_REQUEST_ERR);
+      good_pair(host, fault.name());
+    end
+  endtask
+
+  // A first half and then a message with pair clear, with a tag of its own
+  // or the first half's
+  task automatic other_messages();
+    lam_host_req_t others[$];
+    lam_status_e singles[$];
+    others.push_back(read_req(fresh_line(1)));
+    singles.push_back(ST_OK);
+    others.push_back(write_req(fresh_line(0), random_data(), random_mask()));
+    singles.push_back(ST_OK);
+    others.push_back(fetch_add_req(fresh_line(1), 2, 5));
+    singles.push_back(ST_OK);
+    others.push_back(request(OP_ADD_P, ET_S32, addr_of(fresh_line(0)), '1, random_data()));
+    singles.push_back(ST_OK);
+    others.push_back(flush_req(fresh_line(1)));
+    singles.push_back(ST_OK);
+    others.push_back(request(OP_READ_S, ET_U64, addr_of(fresh_line(1))));
+    singles.push_back(back_invalidation ? ST_OK : ST_REQUEST_ERR);
+    others.push_back(request(OP_EVICT, ET_U64, addr_of(fresh_line(0))));
+    singles.push_back(back_invalidation ? ST_OK : ST_REQUEST_ERR);
+    others.push_back(decode_error_req(1));
+    singles.push_back(ST_DECODE_ERR);
+    others.push_back(fetch_add_req(fresh_line(0), 0, 1, ET_F32));
+    singles.push_back(ST_REQUEST_ERR);
+    foreach (others[i]) begin
+      for (int same = 0; same < 2; same++) begin
+        int unsigned host = next_host();
+        lam_pair_req_t pair = random_pair(fresh_line(0));
+        lam_pair_probe probe;
+        pair.half[1] = others[i];
+        probe = same ? issue_pair(host, pair, 0, $urandom_range(2)) : issue_first_then(host, pair.half[0], others[i]);
+        wait_pair(probe);
+        expect_build(probe, ST_REQUEST_ERR, ST_REQUEST_ERR, 0,
+                     $sformatf("first half, then %s with %s tag", others[i].op.name(), same ? "its" : "another"),
+                     singles[i]);
+        good_pair(host, $sformatf("a first half and %s", others[i].op.name()));
+      end
+    end
+  endtask
+
+  task automatic lone_halves();
+    int unsigned host = next_host();
+    lam_pair_req_t pair = random_pair(fresh_line(0));
+    lam_pair_req_t flushes;
+    lam_pair_req_t seconds;
+    lam_pair_probe probe;
+    lam_probe lone;
+
+    // a second half on its own, twice in a row with one tag
+    lone = issue(host, pair.half[1]);
+    wait_done(lone);
+    expect_half(lone, ST_REQUEST_ERR, 0, "second half on its own");
+    good_pair(host, "a lone second half");
+    seconds.half[0] = pair.half[1];
+    seconds.half[1] = pair.half[1];
+    probe = issue_pair(host, seconds);
+    wait_pair(probe);
+    expect_pair(probe, ST_REQUEST_ERR, ST_REQUEST_ERR, 0, "two second halves with one tag");
+    good_pair(host, "two lone second halves");
+
+    // FLUSH with pair set: alone as a second half, opening a pair, and both
+    flushes.half[0] = flush_req(fresh_line(0));
+    flushes.half[1] = flush_req(fresh_line(1));
+    flushes.half[0].pair = 1'b1;
+    flushes.half[1].pair = 1'b1;
+    lone = issue(host, flushes.half[1]);
+    wait_done(lone);
+    expect_half(lone, ST_REQUEST_ERR, 0, "FLUSH with pair set as a second half");
+    probe = issue_pair(host, flushes);
+    wait_pair(probe);
+    expect_pair(probe, ST_REQUEST_ERR, ST_REQUEST_ERR, 0, "FLUSH pair");
+    pair = pair_read(half_line(line_of(flushes.half[0].addr), 0));
+    pair.half[0] = flushes.half[0];
+    probe = issue_pair(host, pair);
+    wait_pair(probe);
+    expect_pair(probe, ST_REQUEST_ERR, ST_REQUEST_ERR, 0, "FLUSH as a first half, then a READ second half");
+    good_pair(host, "FLUSH with pair set");
+  endtask
+
+  // Intake errors of admitted pairs: both halves get the same status.
+  task automatic intake_errors();
+    int unsigned host = next_host();
+    lam_pair_req_t pair = pair_read(fresh_line(0));
+    lam_pair_probe probe;
+    line_t closed = make_line(0, 3, 40, 5);
+    for (int h = 0; h < NUM_SLICES; h++) pair.half[h].addr[47] = 1'b1;
+    probe = issue_pair(host, pair);
+    wait_pair(probe);
+    expect_build(probe, ST_DECODE_ERR, ST_DECODE_ERR, 0, "READ pair with a decode error");
+
+    env.set_extent(5, 8'hFF, 1'b0);
+    probe = issue_pair(host, pair_req(OP_FETCH_ADD, ET_S64, closed, 1, 2));
+    wait_pair(probe);
+    expect_build(probe, ST_ACCESS_ERR, ST_ACCESS_ERR, 0, "FETCH_ADD pair to an extent without atomics");
+    env.set_extent(5, 8'hFF & ~(8'h1 << host), 1'b1);
+    probe = issue_pair(host, pair_read(closed));
+    wait_pair(probe);
+    expect_build(probe, ST_ACCESS_ERR, ST_ACCESS_ERR, 0, "READ pair to an extent closed to the host");
+    env.set_extent(5, 8'hFF, 1'b1);
+  endtask
+
+  // The first half is not granted before the message after it is accepted,
+  // and another host's request passes it meanwhile.
+  task automatic first_half_waits();
+    lam_pair_probe probe = issue_pair(0, pair_req(OP_FETCH_ADD, ET_U64, fresh_line(0), 3, 4), 0, 300);
+    lam_probe other;
+    step(20);
+    other = issue(1, read_req(fresh_line(0)));
+    wait_pair(probe);
+    wait_done(other);
+    expect_build(probe, ST_OK, ST_OK, 1, "pair with 300 idle cycles between its halves");
+    check(other.responded && other.response_cycle < probe.half[1].accept_cycle,
+          $sformatf("another host's READ answered at %0d, the second half accepted at %0d", other.response_cycle,
+                    probe.half[1].accept_cycle));
+    if (pair_build)
+      check(probe.half[0].traced && probe.half[0].trace_cycle > probe.half[1].accept_cycle,
+            $sformatf("first half's record at %0d, its second half accepted at %0d", probe.half[0].trace_cycle,
+                      probe.half[1].accept_cycle));
+  endtask
+
+  virtual task run();
+    begin_pair();
+    good_pair(next_host(), "reset");
+    faults();
+    other_messages();
+    lone_halves();
+    intake_errors();
+    first_half_waits();
+  endtask
+endclass
+
+// A reset with pairs in flight and a first half waiting at its port. After
+// it the first message with pair set is a first half again, and pairs and
+// single requests run as before.
+class pair_reset_test extends lam_pair_test;
+  line_t blocks[$];
+
+  function void traffic(int unsigned per_host, int unsigned hosts = NUM_HOSTS);
+    for (int h = 0; h < hosts; h++) begin
+      for (int i = 0; i < per_host; i++) begin
+        line_t block = blocks[$urandom_range(blocks.size() - 1)];
+        if ($urandom_range(2) == 0) void'(issue(h, random_req(half_line(block, $urandom_range(1))), $urandom_range(3)));
+        else void'(issue_pair(h, random_pair(block), $urandom_range(3), $urandom_range(2)));
+      end
+    end
+  endfunction
+
+  virtual task run();
+    begin_pair();
+    for (int i = 0; i < 12; i++) blocks.push_back(fresh_line(0));
+    for (int round = 0; round < 3; round++) begin
+      lam_pair_probe after[NUM_HOSTS];
+      lam_pair_req_t waiting = random_pair(blocks[0]);
+
+      // the last host's first half waits at its port from early on
+      traffic(12, NUM_HOSTS - 1);
+      void'(issue(NUM_HOSTS - 1, waiting.half[0], $urandom_range(20)));
+      wait_cycles($urandom_range(400, 100) + 150 * round);
+      env.reset($urandom_range(20, 2));
+      monitor.reset();
+
+      foreach (env.hosts[h]) after[h] = issue_pair(h, pair_req(OP_FETCH_ADD, ET_U64, blocks[h], h, 7 - h));
+      fork
+        env.set_extent(0, 8'hFF, 1'b1);
+      join_none
+      env.wait_ready();
+      wait fork;
+      foreach (after[h]) begin
+        wait_pair(after[h]);
+        expect_build(after[h], ST_OK, ST_OK, 1, $sformatf("first pair of host %0d after reset %0d", h, round));
+      end
+      wait_quiet();
+    end
+    traffic(20);
+    wait_quiet();
+  endtask
+endclass
+
+function automatic lam_test create_pair_base_test(string name);
+  case (name)
+    "pair_ops": begin pair_ops_test t = new(); return t; end
+    "pair_port_checks": begin pair_port_checks_test t = new(); return t; end
+    "pair_reset": begin pair_reset_test t = new(); return t; end
+    default: return null;
+  endcase
+endfunction
