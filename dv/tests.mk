@@ -103,7 +103,7 @@ DV_TESTS := \
   bi_lock_reserve_after_refusal bi_lock_change_behind_evict bi_lock_recall_end bi_lock_unpin_backlog \
   bi_lock_mark_cleared \
   bi_mark_presented bi_mark_other_slice
-DV_TESTS += pair_ops pair_port_checks pair_reset
+DV_TESTS += pair_ops pair_port_checks pair_reset pair_checker
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test but the early-answer

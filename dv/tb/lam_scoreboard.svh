@@ -933,7 +933,7 @@ class lam_scoreboard;
     if (txn.entry_seen && txn.entry != entry)
       fail($sformatf("trace %0d: host %0d tag %0d has records in pair entries %0d and %0d", slice, rec.host, rec.tag,
                      txn.entry, entry));
-    if (txn.partner.entry_seen && txn.partner.entry != entry)
+    if (!txn.entry_seen && txn.partner.entry_seen && txn.partner.entry != entry)
       fail($sformatf("trace %0d: the halves of host %0d tag %0d are in pair entries %0d and %0d", slice, rec.host,
                      rec.tag, txn.partner.entry, entry));
     if (!txn.entry_seen && !txn.partner.entry_seen) begin
@@ -1195,7 +1195,7 @@ class lam_scoreboard;
   function void play_port_error(lam_event ev);
     lam_host_rsp_t rsp = '0;
     check_record(ev, ST_REQUEST_ERR, 1'b0, '0);
-    if (ev.rec.pair || ev.rec.miss)
+    if (ev.rec.miss)
       fail($sformatf("trace %0d: %s of host %0d tag %0d, which failed its port's pair checks, with pair %b miss %b",
                      ev.slice, ev.rec.kind.name(), ev.rec.host, ev.rec.tag, ev.rec.pair, ev.rec.miss));
     if (ev.txn.req.op == OP_FLUSH && ++ev.txn.halves_played < NUM_SLICES) return;

@@ -627,11 +627,447 @@ class pair_reset_test extends lam_pair_test;
   endtask
 endclass
 
+// CHECKER CASES
+// Hand-made pairs of records and responses fed to a scoreboard of the
+// test's own, each case with the number of failures it must give. The
+// engine takes no part, and the reference model is reloaded afterwards by
+// a reset.
+class pair_checker_test extends lam_test;
+  lam_scoreboard sb;
+  longint unsigned now;
+  logic [TAG_W-1:0] next_tag = '0;
+  logic [SEQ_W-1:0] next_seq[NUM_SLICES] = '{default: '0};
+  line_t block = make_line(0, 4, 91);
+
+  function line_t half_line(int unsigned half);
+    line_t line = block;
+    line[0] = 1'(half);
+    return line;
+  endfunction
+
+  function logic [DATA_W-1:0] line_data(int unsigned half);
+    logic [DATA_W-1:0] data;
+    for (int i = 0; i < DATA_W / 64; i++) data[64*i+:64] = 64'h0123_0000_0000_0000 * (half + 1) + 64'(i);
+    return data;
+  endfunction
+
+  function void fresh(bit pair = 1'b1);
+    sb = new(env.sb.combine, env.sb.half, env.sb.ecc, env.sb.cas128);
+    sb.sample_ports = 1'b0;
+    sb.errors_expected = 1'b1;
+    sb.pair = pair;
+    sb.reset();
+    lam_model_set_extent(0, 'hFF, 1);
+    for (int h = 0; h < NUM_SLICES; h++) lam_model_mem_write(half_line(h), line_data(h), 0);
+    now = 1000;
+  endfunction
+
+  function void advance(int unsigned cycles = 1);
+    repeat (cycles) begin
+      sb.step(now);
+      now++;
+    end
+  endfunction
+
+  // A U64 message at the byte offset, the CAS swap value 32 bytes away
+  function lam_host_req_t message(lam_op_e op, int unsigned half, bit pair = 1'b1, int unsigned offset = 8,
+                                  logic [63:0] operand = 64'h5, logic [63:0] swap = 64'h77);
+    lam_host_req_t req = '0;
+    req.pair = pair;
+    req.op = op;
+    req.etype = ET_U64;
+    req.addr = addr_of(half_line(half), offset);
+    req.mask = '1;
+    req.data[8*offset+:64] = operand;
+    if (op == OP_CAS) req.data[8*(offset^32)+:64] = swap;
+    return req;
+  endfunction
+
+  function void accept(int unsigned host, ref lam_host_req_t req, input bit same_tag = 1'b0);
+    if (!same_tag) next_tag++;
+    req.tag = next_tag;
+    sb.cycle = now;
+    sb.accept(host, req, now);
+  endfunction
+
+  function void record(int unsigned host, lam_host_req_t req, lam_trace_kind_e kind, lam_status_e status,
+                       bit applied = 1'b0, bit poison = 1'b0, bit pair = 1'b1, int unsigned entry = 3);
+    lam_trace_t rec = '0;
+    int unsigned slice = req.addr[SLICE_BIT];
+    rec.pair = pair;
+    rec.pair_entry = pair ? PAIR_IDX_W'(entry) : '0;
+    rec.applied = applied;
+    rec.kind = kind;
+    rec.host = HOST_W'(host);
+    rec.tag = req.tag;
+    rec.op = req.op;
+    rec.etype = req.etype;
+    rec.line = line_of(req.addr);
+    rec.seq = next_seq[slice];
+    if (kind == TR_OP) next_seq[slice]++;
+    rec.status = status;
+    rec.poison = poison;
+    sb.cycle = now;
+    sb.trace(slice, rec, now);
+  endfunction
+
+  function void respond(int unsigned host, lam_host_req_t req, lam_status_e status, bit applied = 1'b0,
+                        logic [DATA_W-1:0] data = '0, bit poison = 1'b0, bit match = 1'b0);
+    lam_host_rsp_t rsp = '0;
+    rsp.pair = req.pair;
+    rsp.half = req.pair && req.addr[SLICE_BIT];
+    rsp.applied = applied;
+    rsp.tag = req.tag;
+    rsp.status = status;
+    rsp.poison = poison;
+    rsp.match = match;
+    rsp.data = data;
+    sb.cycle = now;
+    sb.response(host, rsp, now, now);
+  endfunction
+
+  function logic [DATA_W-1:0] element(int unsigned half, int unsigned offset = 8);
+    logic [DATA_W-1:0] data = '0;
+    data[8*offset+:64] = line_data(half)[8*offset+:64];
+    return data;
+  endfunction
+
+  function void expect_failures(string name, int unsigned count);
+    advance(2);
+    sb.final_check();
+    check(sb.errors == count, $sformatf("checker case %s: %0d failures, expected %0d", name, sb.errors, count));
+    $display("checker case %s: %0d failures, expected %0d", name, sb.errors, count);
+  endfunction
+
+  // WRITE pair through its probes, with the applied bit of each TR_OP
+  function void write_pair(lam_host_req_t first, lam_host_req_t second, bit applied0 = 1'b1,
+                           bit applied1 = 1'b1, int unsigned entry1 = 3);
+    accept(1, first);
+    accept(1, second, 1'b1);
+    advance();
+    record(1, first, TR_PROBE, ST_OK);
+    record(1, second, TR_PROBE, ST_OK, 1'b0, 1'b0, 1'b1, entry1);
+    advance();
+    record(1, first, TR_OP, ST_OK, applied0);
+    record(1, second, TR_OP, ST_OK, applied1, 1'b0, 1'b1, entry1);
+    advance();
+    respond(1, first, ST_OK, 1'b1);
+    respond(1, second, ST_OK, 1'b1);
+    advance();
+  endfunction
+
+  function void read_back(int unsigned half, logic [DATA_W-1:0] data);
+    lam_host_req_t read = message(OP_READ, half, 1'b0);
+    accept(4, read);
+    advance();
+    record(4, read, TR_OP, ST_OK, 1'b0, 1'b0, 1'b0);
+    advance();
+    respond(4, read, ST_OK, 1'b0, data);
+  endfunction
+
+  virtual task run();
+    lam_host_req_t first;
+    lam_host_req_t second;
+    lam_host_req_t other;
+    lam_host_req_t later;
+
+    // applied WRITE pair, read back
+    fresh();
+    first = message(OP_WRITE, 0);
+    second = message(OP_WRITE, 1);
+    first.data = random_data();
+    second.data = random_data();
+    write_pair(first, second);
+    read_back(0, first.data);
+    read_back(1, second.data);
+    expect_failures("WRITE pair applied", 0);
+
+    fresh();
+    write_pair(first, second, 1'b1, 1'b0);
+    expect_failures("WRITE pair with applied 0 in the TR_OP of one half", 1);
+
+    fresh();
+    write_pair(first, second, 1'b1, 1'b1, 4);
+    expect_failures("halves of a pair in different entries", 1);
+
+    // double compare and swap failing in the first half
+    for (int shown = 0; shown < 2; shown++) begin
+      lam_status_e partner = shown ? ST_NOT_APPLIED : ST_OK;
+      fresh();
+      first = message(OP_CAS, 0, 1'b1, 8, ~line_data(0)[127:64]);
+      second = message(OP_CAS, 1, 1'b1, 16, line_data(1)[191:128]);
+      accept(2, first);
+      accept(2, second, 1'b1);
+      advance();
+      record(2, second, TR_PROBE, ST_OK);
+      record(2, first, TR_PROBE, ST_OK);
+      advance();
+      record(2, first, TR_OP, ST_OK);
+      advance(3);
+      record(2, second, TR_OP, partner);
+      advance();
+      respond(2, second, partner, 1'b0, element(1, 16));
+      respond(2, first, ST_OK, 1'b0, element(0));
+      read_back(0, line_data(0));
+      read_back(1, line_data(1));
+      expect_failures(shown ? "failed CAS pair, partner answered ST_NOT_APPLIED" : "failed CAS pair", shown ? 2 : 0);
+    end
+
+    // a poisoned line votes no
+    fresh();
+    lam_model_mem_write(half_line(1), line_data(1), 1);
+    first = message(OP_FETCH_ADD, 0);
+    second = message(OP_FETCH_ADD, 1);
+    accept(3, first);
+    accept(3, second, 1'b1);
+    advance();
+    record(3, first, TR_PROBE, ST_OK);
+    record(3, second, TR_PROBE, ST_OK, 1'b0, 1'b1);
+    advance();
+    record(3, second, TR_OP, ST_OK, 1'b0, 1'b1);
+    record(3, first, TR_OP, ST_NOT_APPLIED);
+    advance();
+    respond(3, first, ST_NOT_APPLIED, 1'b0, element(0));
+    respond(3, second, ST_OK, 1'b0, '0, 1'b1);
+    read_back(0, line_data(0));
+    expect_failures("FETCH_ADD pair with a poisoned line", 0);
+
+    // a probe that gave up its way wait
+    fresh();
+    first = message(OP_SWAP, 0);
+    second = message(OP_SWAP, 1);
+    accept(5, first);
+    accept(5, second, 1'b1);
+    advance();
+    record(5, first, TR_PROBE, ST_RETRY);
+    record(5, second, TR_PROBE, ST_OK);
+    advance();
+    record(5, first, TR_OP, ST_RETRY);
+    record(5, second, TR_OP, ST_RETRY);
+    advance();
+    respond(5, first, ST_RETRY);
+    respond(5, second, ST_RETRY);
+    expect_failures("SWAP pair with a retry", 0);
+
+    // a first half closed by a READ without pair
+    for (int wrong = 0; wrong < 2; wrong++) begin
+      lam_status_e status = wrong ? ST_OK : ST_REQUEST_ERR;
+      fresh();
+      first = message(OP_FETCH_ADD, 0);
+      other = message(OP_READ, 1, 1'b0);
+      accept(6, first);
+      accept(6, other);
+      advance();
+      record(6, first, TR_OP, ST_REQUEST_ERR, 1'b0, 1'b0, 1'b0);
+      record(6, other, TR_OP, status, 1'b0, 1'b0, 1'b0);
+      advance();
+      respond(6, first, ST_REQUEST_ERR);
+      respond(6, other, status);
+      expect_failures(wrong ? "message closing a pair answered ST_OK" : "first half closed by a READ", wrong ? 2 : 0);
+    end
+
+    // another request's record between a probe and its TR_OP
+    fresh();
+    first = message(OP_WRITE, 0);
+    second = message(OP_WRITE, 1);
+    other = message(OP_READ, 0, 1'b0);
+    accept(1, first);
+    accept(1, second, 1'b1);
+    accept(2, other);
+    advance();
+    record(1, first, TR_PROBE, ST_OK);
+    record(1, second, TR_PROBE, ST_OK);
+    advance();
+    record(2, other, TR_OP, ST_OK, 1'b0, 1'b0, 1'b0);
+    record(1, first, TR_OP, ST_OK, 1'b1);
+    record(1, second, TR_OP, ST_OK, 1'b1);
+    advance();
+    respond(2, other, ST_OK, 1'b0, line_data(0));
+    respond(1, first, ST_OK, 1'b1);
+    respond(1, second, ST_OK, 1'b1);
+    expect_failures("READ recorded between a half's TR_PROBE and TR_OP", 1);
+
+    // READ pair whose second half is recorded after a WRITE to the first
+    // line, which the replay holds back
+    for (int wrong = 0; wrong < 2; wrong++) begin
+      fresh();
+      first = message(OP_READ, 0);
+      second = message(OP_READ, 1);
+      other = message(OP_WRITE, 0, 1'b0);
+      other.data = random_data();
+      accept(1, first);
+      accept(1, second, 1'b1);
+      accept(2, other);
+      advance();
+      record(1, first, TR_OP, ST_OK, 1'b1);
+      record(2, other, TR_OP, ST_OK, 1'b0, 1'b0, 1'b0);
+      advance(3);
+      respond(2, other, ST_OK);
+      record(1, second, TR_OP, ST_OK, 1'b1);
+      advance();
+      respond(1, first, ST_OK, 1'b1, wrong ? other.data : line_data(0));
+      respond(1, second, ST_OK, 1'b1, line_data(1));
+      read_back(0, other.data);
+      expect_failures(wrong ? "READ pair that saw a later WRITE" : "READ pair held for its second record", wrong);
+    end
+
+    // a READ recorded after the first half's TR_OP waits for the second
+    // half's, which decides what it sees
+    for (int retry = 0; retry < 2; retry++) begin
+      fresh();
+      first = message(OP_WRITE, 0);
+      second = message(OP_WRITE, 1);
+      first.data = random_data();
+      other = message(OP_READ, 0, 1'b0);
+      accept(1, first);
+      accept(1, second, 1'b1);
+      accept(2, other);
+      advance();
+      record(1, first, TR_PROBE, ST_OK);
+      record(1, second, TR_PROBE, retry ? ST_RETRY : ST_OK);
+      advance();
+      record(1, first, TR_OP, retry ? ST_RETRY : ST_OK, !retry);
+      record(2, other, TR_OP, ST_OK, 1'b0, 1'b0, 1'b0);
+      advance(2);
+      respond(2, other, ST_OK, 1'b0, retry ? line_data(0) : first.data);
+      advance(2);
+      record(1, second, TR_OP, retry ? ST_RETRY : ST_OK, !retry);
+      advance();
+      respond(1, first, retry ? ST_RETRY : ST_OK, !retry);
+      respond(1, second, retry ? ST_RETRY : ST_OK, !retry);
+      expect_failures(retry ? "READ behind a WRITE half, pair retried" : "READ behind a WRITE half, pair applied", 0);
+    end
+
+    // a request with the pair's tag answered between its two halves
+    fresh();
+    first = message(OP_READ, 0);
+    second = message(OP_READ, 1);
+    other = message(OP_READ, 1, 1'b0, 0);
+    other.addr[20] = 1'b1;
+    accept(1, first);
+    accept(1, second, 1'b1);
+    accept(1, other, 1'b1);
+    advance();
+    record(1, first, TR_OP, ST_OK, 1'b1);
+    record(1, second, TR_OP, ST_OK, 1'b1);
+    record(1, other, TR_OP, ST_OK, 1'b0, 1'b0, 1'b0);
+    advance();
+    respond(1, first, ST_OK, 1'b1, line_data(0));
+    respond(1, other, ST_OK, 1'b0, '0);
+    respond(1, second, ST_OK, 1'b1, line_data(1));
+    expect_failures("tag of a pair reused before its second response", 1);
+
+    // one pair entry for two pairs at once
+    fresh();
+    first = message(OP_READ, 0);
+    second = message(OP_READ, 1);
+    other = message(OP_READ, 0);
+    later = message(OP_READ, 1);
+    accept(1, first);
+    accept(1, second, 1'b1);
+    accept(2, other);
+    accept(2, later, 1'b1);
+    advance();
+    record(1, first, TR_OP, ST_OK, 1'b1);
+    record(2, other, TR_OP, ST_OK, 1'b1);
+    record(1, second, TR_OP, ST_OK, 1'b1);
+    record(2, later, TR_OP, ST_OK, 1'b1);
+    advance();
+    respond(1, first, ST_OK, 1'b1, line_data(0));
+    respond(1, second, ST_OK, 1'b1, line_data(1));
+    respond(2, other, ST_OK, 1'b1, line_data(0));
+    respond(2, later, ST_OK, 1'b1, line_data(1));
+    expect_failures("pair entry taken while in use", 1);
+
+    // a WRITE half without its probe, a READ half with one
+    fresh();
+    first = message(OP_WRITE, 0);
+    second = message(OP_WRITE, 1);
+    accept(1, first);
+    accept(1, second, 1'b1);
+    advance();
+    record(1, second, TR_PROBE, ST_OK);
+    record(1, first, TR_OP, ST_OK, 1'b1);
+    record(1, second, TR_OP, ST_OK, 1'b1);
+    advance();
+    respond(1, first, ST_OK, 1'b1);
+    respond(1, second, ST_OK, 1'b1);
+    expect_failures("WRITE half without its TR_PROBE", 1);
+
+    fresh();
+    first = message(OP_READ, 0);
+    second = message(OP_READ, 1);
+    accept(1, first);
+    accept(1, second, 1'b1);
+    advance();
+    record(1, first, TR_PROBE, ST_OK);
+    record(1, first, TR_OP, ST_OK, 1'b1);
+    record(1, second, TR_OP, ST_OK, 1'b1);
+    advance();
+    respond(1, first, ST_OK, 1'b1, line_data(0));
+    respond(1, second, ST_OK, 1'b1, line_data(1));
+    expect_failures("READ half with a TR_PROBE", 1);
+
+    // torn blocks, with version numbers in data[63:0]
+    for (int torn = 0; torn < 3; torn++) begin
+      lam_host_req_t reads[NUM_SLICES];
+      fresh();
+      sb.torn.watch(block);
+      first = message(OP_WRITE, 0, 1'b1, 0, 64'h9);
+      second = message(OP_WRITE, 1, 1'b1, 0, 64'h9);
+      write_pair(first, second);
+      reads[0] = message(OP_READ, 0, torn != 2);
+      reads[1] = message(OP_READ, 1, torn != 2);
+      accept(3, reads[0]);
+      if (torn == 2) begin
+        advance();
+        record(3, reads[0], TR_OP, ST_OK, 1'b0, 1'b0, 1'b0);
+        advance();
+        respond(3, reads[0], ST_OK, 1'b0, first.data);
+        advance();
+      end
+      accept(3, reads[1], torn != 2);
+      advance();
+      for (int h = 0; h < NUM_SLICES; h++) begin
+        if (torn == 2 && h == 0) continue;
+        record(3, reads[h], TR_OP, ST_OK, torn != 2, 1'b0, torn != 2);
+      end
+      advance();
+      if (torn != 2) respond(3, reads[0], ST_OK, 1'b1, first.data);
+      respond(3, reads[1], ST_OK, torn != 2, torn ? line_data(1) : second.data);
+      expect_failures(torn == 0 ? "READ pair after a WRITE pair" :
+                      torn == 1 ? "READ pair seeing one line of a WRITE pair" : "READ of the old line after a READ of the new",
+                      torn ? 2 : 0);
+    end
+
+    // without LAM_PAIR the halves are request errors of their own
+    for (int wrong = 0; wrong < 2; wrong++) begin
+      fresh(1'b0);
+      first = message(OP_READ, 0);
+      second = message(OP_READ, 1);
+      accept(1, first);
+      accept(1, second, 1'b1);
+      advance();
+      record(1, first, TR_OP, ST_REQUEST_ERR, 1'b0, 1'b0, 1'b0);
+      advance();
+      respond(1, first, ST_REQUEST_ERR);
+      record(1, second, TR_OP, wrong ? ST_OK : ST_REQUEST_ERR, 1'b0, 1'b0, wrong);
+      advance();
+      respond(1, second, ST_REQUEST_ERR);
+      expect_failures(wrong ? "build without pairs, second half taken as a pair" : "build without pairs", wrong ? 3 : 0);
+    end
+
+    env.reset(16);
+    env.wait_ready();
+  endtask
+endclass
+
 function automatic lam_test create_pair_base_test(string name);
   case (name)
     "pair_ops": begin pair_ops_test t = new(); return t; end
     "pair_port_checks": begin pair_port_checks_test t = new(); return t; end
     "pair_reset": begin pair_reset_test t = new(); return t; end
+    "pair_checker": begin pair_checker_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
