@@ -104,6 +104,7 @@ DV_TESTS := \
   bi_lock_mark_cleared \
   bi_mark_presented bi_mark_other_slice
 DV_TESTS += pair_data
+DV_TESTS += pair_ops pair_port_checks pair_reset pair_checker
 DV_RANDOM_START := random_mix reset_traffic
 
 # With BUILD=all the default build runs every test but the early-answer
@@ -123,6 +124,7 @@ DV_BUILD_TESTS_no_cas128 := smoke random_mix fetching_ops reset_traffic register
 DV_BUILD_TESTS_no_bi := smoke random_mix request_errors reset_traffic registers target_read_s_hit bi_random \
   bi_registers_off
 DV_BUILD_TESTS_no_pair := smoke random_mix request_errors reset_traffic registers
+DV_BUILD_TESTS_no_cas128 += pair_ops
 
 DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128 no_bi no_pair
 DV_BUILDS = $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),$(BUILD))
