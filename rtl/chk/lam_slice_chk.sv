@@ -175,7 +175,7 @@ module lam_slice_chk
   trace_kind_known_a :
   assert property (slice_csr_trace_valid |-> !$isunknown(
       slice_csr_trace.kind
-  ) && (slice_csr_trace.kind inside {TR_OP, TR_FOLD, TR_WRITEBACK, TR_FLUSH, TR_POISON_WB}));
+  ) && (slice_csr_trace.kind inside {TR_OP, TR_FOLD, TR_WRITEBACK, TR_FLUSH, TR_POISON_WB, TR_PROBE}));
 
   // KNOWN CONTROL
   control_known_a :
