@@ -1,0 +1,545 @@
+// TWO-LINE OPERATIONS: ORDER, FLOW AND FIGURES
+
+class lam_pair_flow_base extends lam_pair_test;
+
+  // Without LAM_PAIR every message with pair set is a request error on its
+  // own, and that is all a pair test checks on such a build.
+  task automatic begin_pair_run(output bit go);
+    begin_pair();
+    go = pair_build;
+    if (go) return;
+    $display("no LAM_PAIR in this build: the test checks only that pairs are refused");
+    begin
+      line_t block = fresh_block();
+      lam_pair_probe read = issue_pair(0, pair_read(block));
+      lam_pair_probe cas = issue_pair(1, pair_cas(ET_U64, block, 0, 0, 0, 0, 1, 1));
+      wait_pair(read);
+      wait_pair(cas);
+      expect_pair(read, ST_REQUEST_ERR, ST_REQUEST_ERR, 0, "READ pair without LAM_PAIR");
+      expect_pair(cas, ST_REQUEST_ERR, ST_REQUEST_ERR, 0, "CAS pair without LAM_PAIR");
+    end
+  endtask
+
+  // HOST THREADS
+  // Each host runs host_thread() on its own, and the call returns once all
+  // have finished. The environment's own processes are children of the test
+  // too, so a wait fork cannot be used here.
+  virtual task automatic host_thread(int unsigned host);
+  endtask
+
+  task automatic run_hosts(logic [NUM_HOSTS-1:0] hosts = '1);
+    int unsigned finished = 0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      if (!hosts[h]) continue;
+      fork
+        automatic int unsigned host = h;
+        begin
+          host_thread(host);
+          finished++;
+        end
+      join_none
+    end
+    wait (finished == $countones(hosts));
+  endtask
+
+  // BLOCKS AND ELEMENTS
+  // A block is named by its line in slice 0.
+  function line_t fresh_block(int set = -1);
+    return fresh_line(0, set);
+  endfunction
+
+  function logic [63:0] element64(lam_probe probe, int unsigned element);
+    return probe.rsp.data[64*element+:64];
+  endfunction
+
+  function logic [DATA_W-1:0] line_of_u64(logic [63:0] value);
+    logic [DATA_W-1:0] data;
+    for (int e = 0; e < LINE_BYTES / 8; e++) data[64*e+:64] = value;
+    return data;
+  endfunction
+
+  function bit applied(lam_pair_probe probe);
+    return probe.done() && probe.half[0].rsp.applied && probe.half[1].rsp.applied;
+  endfunction
+
+  function string pair_name(lam_pair_probe probe);
+    return $sformatf("host %0d pair %s.%s block 0x%0h tag %0d", probe.host, probe.half[0].req.op.name(),
+                     probe.half[0].req.etype.name(), line_of(probe.half[0].req.addr), probe.half[0].req.tag);
+  endfunction
+
+  // Cycles from the acceptance of the second half to the later response
+  function longint unsigned pair_latency(lam_pair_probe probe);
+    longint unsigned last = probe.half[0].response_cycle > probe.half[1].response_cycle ?
+                            probe.half[0].response_cycle : probe.half[1].response_cycle;
+    return last - probe.half[1].accept_cycle;
+  endfunction
+
+  // A figure printed for the documents, in the form the test list collects,
+  // with the specification's rule if it has one.
+  function void report_figure(string name, real value, string unit, string relation = "", real limit = 0.0);
+    if (relation == "") begin
+      $display("TARGET %s: %0.3f %s, no requirement", name, value, unit);
+    end else begin
+      bit met = relation == "<=" ? value <= limit : value >= limit;
+      $display("TARGET %s: %0.3f %s, rule %s %0.3f, %s", name, value, unit, relation, limit, met ? "met" : "missed");
+      check(met, $sformatf("%s missed", name));
+    end
+  endfunction
+
+  // PAIR COUNTERS
+  // Once idle, both slices count the same halves, and every admitted half is
+  // applied or failed.
+  task automatic read_pair_counters(int unsigned slice, output logic [APB_DATA_W-1:0] values[4]);
+    foreach (values[i]) read_counter(slice, 22 + i, values[i]);
+  endtask
+
+  task automatic check_pair_counters(string when);
+    logic [APB_DATA_W-1:0] values[NUM_SLICES][4];
+    wait_quiet();
+    foreach (values[s]) read_pair_counters(s, values[s]);
+    for (int i = 0; i < 4; i++)
+      check(values[0][i] == values[1][i],
+            $sformatf("%s: pair counter %0d reads %0d in slice 0 and %0d in slice 1", when, 22 + i, values[0][i],
+                      values[1][i]));
+    foreach (values[s])
+      check(values[s][0] == values[s][1] + values[s][2],
+            $sformatf("%s: slice %0d counts %0d admitted halves, %0d applied and %0d failed", when, s, values[s][0],
+                      values[s][1], values[s][2]));
+  endtask
+endclass
+
+// Eight hosts on four cached blocks, each host one operation at a time.
+// Elements of each line: 0 to 3 hold the version that WRITE pairs write into
+// both lines, 4 counts FETCH_ADD pairs and 5 CAS pairs, while 6 and 7 take
+// single FETCH_ADDs and WRITEs. A READ pair must see equal versions and
+// counters in both lines, and two single READs of the block, the second sent
+// after the first's response, must see the pair counters in the order of
+// the merged trace, so never lower in the second.
+class pair_order_test extends lam_pair_flow_base;
+  localparam int unsigned Blocks = 4;
+  localparam int unsigned Actions = 80;  // per host
+  localparam int unsigned FetchElement = 4;
+  localparam int unsigned CasElement = 5;
+
+  line_t blocks[Blocks];
+  longint unsigned fetch_pairs[Blocks];
+  longint unsigned cas_pairs[Blocks];
+  logic [63:0] cas_seen[NUM_HOSTS][Blocks];
+  int unsigned read_pairs;
+  int unsigned read_sequences;
+  int unsigned cas_failed;
+
+  function void check_block(lam_pair_probe probe, string what);
+    logic [63:0] version = element64(probe.half[0], 0);
+    for (int h = 0; h < NUM_SLICES; h++) begin
+      for (int e = 0; e < 4; e++)
+        check(element64(probe.half[h], e) == version,
+              $sformatf("%s %s: torn block, line %0d element %0d holds 0x%h, element 0 of line 0 0x%h",
+                        pair_name(probe), what, h, e, element64(probe.half[h], e), version));
+    end
+    check(element64(probe.half[0], FetchElement) == element64(probe.half[1], FetchElement),
+          $sformatf("%s %s: FETCH_ADD pair count %0d in line 0 and %0d in line 1", pair_name(probe), what,
+                    element64(probe.half[0], FetchElement), element64(probe.half[1], FetchElement)));
+    check(element64(probe.half[0], CasElement) == element64(probe.half[1], CasElement),
+          $sformatf("%s %s: CAS pair count %0d in line 0 and %0d in line 1", pair_name(probe), what,
+                    element64(probe.half[0], CasElement), element64(probe.half[1], CasElement)));
+  endfunction
+
+  function lam_pair_req_t version_write(line_t block, logic [63:0] version);
+    return pair_write(block, line_of_u64(version), line_of_u64(version), MASK_W'(32'hFFFF_FFFF),
+                      MASK_W'(32'hFFFF_FFFF));
+  endfunction
+
+  virtual task automatic host_thread(int unsigned host);
+    for (int i = 0; i < Actions; i++) begin
+      int unsigned b = $urandom_range(Blocks - 1);
+      lam_pair_probe probe;
+      lam_probe single;
+      case ($urandom_range(9))
+        0, 1: begin
+          probe = issue_pair(host, version_write(blocks[b], {8'(host + 1), 24'(i + 1), 32'($urandom)}));
+          wait_pair(probe);
+          expect_pair(probe, ST_OK, ST_OK, 1, "version write");
+        end
+        2, 3: begin
+          probe = issue_pair(host, pair_read(blocks[b]));
+          wait_pair(probe);
+          expect_pair(probe, ST_OK, ST_OK, 1, "READ pair");
+          check_block(probe, "READ pair");
+          cas_seen[host][b] = element64(probe.half[0], CasElement);
+          read_pairs++;
+        end
+        4: begin
+          probe = issue_pair(host, pair_req(OP_FETCH_ADD, ET_U64, blocks[b], FetchElement, FetchElement));
+          wait_pair(probe);
+          expect_pair(probe, ST_OK, ST_OK, 1, "FETCH_ADD pair");
+          check(element64(probe.half[0], FetchElement) == element64(probe.half[1], FetchElement),
+                $sformatf("%s: old counts %0d and %0d differ", pair_name(probe), element64(probe.half[0], FetchElement),
+                          element64(probe.half[1], FetchElement)));
+          fetch_pairs[b] += applied(probe);
+        end
+        5: begin
+          logic [127:0] compare = 128'(cas_seen[host][b]);
+          probe = issue_pair(host, pair_cas(ET_U64, blocks[b], CasElement, CasElement, compare, compare, compare + 1,
+                                            compare + 1));
+          wait_pair(probe);
+          expect_pair(probe, ST_OK, ST_OK, -1, "CAS pair");
+          check(probe.half[0].rsp.match == applied(probe) && probe.half[1].rsp.match == applied(probe),
+                $sformatf("%s: match %b and %b with applied %b", pair_name(probe), probe.half[0].rsp.match,
+                          probe.half[1].rsp.match, applied(probe)));
+          check(element64(probe.half[0], CasElement) == element64(probe.half[1], CasElement),
+                $sformatf("%s: old counts %0d and %0d differ", pair_name(probe), element64(probe.half[0], CasElement),
+                          element64(probe.half[1], CasElement)));
+          cas_pairs[b] += applied(probe);
+          cas_failed += !applied(probe);
+          cas_seen[host][b] = applied(probe) ? cas_seen[host][b] + 1 : element64(probe.half[0], CasElement);
+        end
+        6, 7: begin
+          int unsigned first = $urandom_range(1);
+          lam_probe earlier = issue(host, read_req(half_line(blocks[b], first)));
+          lam_probe later;
+          wait_done(earlier);
+          later = issue(host, read_req(half_line(blocks[b], 1 - first)));
+          wait_done(later);
+          check(element64(later, FetchElement) >= element64(earlier, FetchElement)
+                && element64(later, CasElement) >= element64(earlier, CasElement),
+                $sformatf("host %0d block 0x%0h: READ of line %0d saw pair counts %0d and %0d, the READ of line %0d after it %0d and %0d",
+                          host, blocks[b], first, element64(earlier, FetchElement), element64(earlier, CasElement),
+                          1 - first, element64(later, FetchElement), element64(later, CasElement)));
+          read_sequences++;
+        end
+        8: begin
+          single = issue(host, fetch_add_req(half_line(blocks[b], $urandom_range(1)), 6, 1, ET_U64));
+          wait_done(single);
+        end
+        default: begin
+          single = issue(host, write_req(half_line(blocks[b], $urandom_range(1)), random_data(),
+                                         MASK_W'(64'hFF00_0000_0000_0000)));
+          wait_done(single);
+        end
+      endcase
+    end
+  endtask
+
+  virtual task run();
+    lam_pair_probe starts[$];
+    bit go;
+    begin_pair_run(go);
+    if (!go) return;
+    foreach (blocks[b]) begin
+      blocks[b] = fresh_block();
+      starts.push_back(issue_pair(b % NUM_HOSTS, pair_write(blocks[b], '0, '0)));
+    end
+    foreach (starts[i]) begin
+      wait_pair(starts[i]);
+      expect_pair(starts[i], ST_OK, ST_OK, 1, "block start");
+    end
+
+    run_hosts();
+
+    foreach (blocks[b]) begin
+      lam_pair_probe probe = issue_pair(0, pair_read(blocks[b]));
+      wait_pair(probe);
+      expect_pair(probe, ST_OK, ST_OK, 1, "final READ pair");
+      check_block(probe, "final READ pair");
+      check(element64(probe.half[0], FetchElement) == fetch_pairs[b]
+            && element64(probe.half[0], CasElement) == cas_pairs[b],
+            $sformatf("block 0x%0h: counts %0d and %0d at the end, %0d FETCH_ADD and %0d CAS pairs applied", blocks[b],
+                      element64(probe.half[0], FetchElement), element64(probe.half[0], CasElement), fetch_pairs[b],
+                      cas_pairs[b]));
+    end
+    check_pair_counters("pair_order");
+    $display("pair_order: %0d READ pairs and %0d read sequences checked, %0d CAS pairs not applied", read_pairs,
+             read_sequences, cas_failed);
+  endtask
+endclass
+
+// Every port loaded with pairs and single requests, each host on lines of
+// its own that stay cached, so that only the arbiters make hosts wait. The
+// bound monitor in the arbiter checks the pair and single bounds; the test
+// requires that every host keeps completing both kinds.
+class pair_fairness_test extends lam_pair_flow_base;
+  localparam int unsigned PerHost = 160;
+  localparam int unsigned GapLimit = 1000;  // cycles between completions of a host
+
+  line_t blocks[NUM_HOSTS];
+  line_t singles[NUM_HOSTS][NUM_SLICES];
+  lam_pair_probe pairs[NUM_HOSTS][$];
+  lam_probe others[NUM_HOSTS][$];
+
+  // Longest time without a completion of one kind while some were open
+  function longint unsigned longest_gap(longint unsigned accepted[$], longint unsigned answered[$]);
+    longint unsigned gap = 0;
+    accepted.sort();
+    answered.sort();
+    foreach (answered[i]) begin
+      longint unsigned since = i == 0 ? accepted[0] : (answered[i-1] > accepted[i] ? answered[i-1] : accepted[i]);
+      if (answered[i] - since > gap) gap = answered[i] - since;
+    end
+    return gap;
+  endfunction
+
+  virtual task run();
+    bit go;
+    longint unsigned worst_pair = 0;
+    longint unsigned worst_single = 0;
+    begin_pair_run(go);
+    if (!go) return;
+
+    // lines cached
+    foreach (blocks[h]) begin
+      blocks[h] = fresh_block();
+      void'(issue_pair(h, pair_write(blocks[h], random_data(), random_data())));
+      foreach (singles[h][s]) begin
+        singles[h][s] = fresh_line(s);
+        void'(issue(h, fetch_add_req(singles[h][s])));
+      end
+    end
+    wait_quiet();
+
+    // LOAD
+    foreach (blocks[h]) begin
+      for (int i = 0; i < PerHost; i++) begin
+        if (i % 2 == 0) begin
+          lam_op_e op = i % 4 == 0 ? OP_FETCH_ADD : OP_READ;
+          pairs[h].push_back(issue_pair(h, op == OP_READ ? pair_read(blocks[h])
+                                               : pair_req(OP_FETCH_ADD, ET_U64, blocks[h], i % 8, (i + 1) % 8)));
+        end else begin
+          line_t line = singles[h][(i / 2) % NUM_SLICES];
+          others[h].push_back(issue(h, i % 4 == 1 ? read_req(line) : fetch_add_req(line, i % 8, 1)));
+        end
+      end
+    end
+    wait_quiet();
+
+    foreach (blocks[h]) begin
+      longint unsigned accepted[$];
+      longint unsigned answered[$];
+      longint unsigned gap;
+      foreach (pairs[h][i]) begin
+        expect_pair(pairs[h][i], ST_OK, ST_OK, 1, "fairness load");
+        accepted.push_back(pairs[h][i].half[1].accept_cycle);
+        answered.push_back(pairs[h][i].half[0].response_cycle > pairs[h][i].half[1].response_cycle ?
+                           pairs[h][i].half[0].response_cycle : pairs[h][i].half[1].response_cycle);
+      end
+      gap = longest_gap(accepted, answered);
+      if (gap > worst_pair) worst_pair = gap;
+      check(gap <= GapLimit, $sformatf("host %0d: %0d cycles without a pair completing", h, gap));
+      accepted.delete();
+      answered.delete();
+      foreach (others[h][i]) begin
+        expect_rsp(others[h][i], ST_OK, 0, "fairness load");
+        accepted.push_back(others[h][i].accept_cycle);
+        answered.push_back(others[h][i].response_cycle);
+      end
+      gap = longest_gap(accepted, answered);
+      if (gap > worst_single) worst_single = gap;
+      check(gap <= GapLimit, $sformatf("host %0d: %0d cycles without a single request completing", h, gap));
+    end
+    $display("pair_fairness: longest wait for a completion %0d cycles for pairs and %0d for single requests",
+             worst_pair, worst_single);
+    check_pair_counters("pair_fairness");
+  endtask
+endclass
+
+// One pair at a time on an idle engine, both lines cached, plain and without
+// holders. The latency runs from the acceptance of the second half to the
+// later of the two responses.
+class pair_latency_test extends lam_pair_flow_base;
+  localparam int unsigned ReadLimit = 17;
+  localparam int unsigned ChangeLimit = 29;
+  localparam int unsigned Repeats = 4;
+
+  line_t block;
+
+  task automatic measure(string name, lam_pair_req_t pair, int unsigned limit, bit applied_expected = 1'b1,
+                         int unsigned between = 0);
+    longint unsigned worst = 0;
+    for (int i = 0; i < Repeats; i++) begin
+      lam_pair_probe probe = issue_pair(i % NUM_HOSTS, pair, 0, between);
+      wait_pair(probe);
+      wait_quiet();
+      expect_pair(probe, ST_OK, ST_OK, applied_expected, name);
+      check(!probe.half[0].rec.miss && !probe.half[1].rec.miss, $sformatf("%s: a half missed", name));
+      if (pair_latency(probe) > worst) worst = pair_latency(probe);
+    end
+    report_figure($sformatf("pair_latency_%s", name), real'(worst),
+                  "cycles from the second half's acceptance to both responses valid", "<=", real'(limit));
+  endtask
+
+  virtual task run();
+    bit go;
+    begin_pair_run(go);
+    if (!go) return;
+    block = fresh_block();
+    for (int h = 0; h < NUM_SLICES; h++) void'(issue(h, fetch_add_req(half_line(block, h), 0, 1)));
+    wait_quiet();
+
+    measure("read", pair_read(block), ReadLimit);
+    measure("read_gap", pair_read(block), ReadLimit, 1'b1, 3);
+    measure("write", pair_write(block, random_data(), random_data()), ChangeLimit);
+    measure("write_partial", pair_write(block, random_data(), random_data(), random_mask(), random_mask()),
+            ChangeLimit);
+    measure("fetch_add", pair_req(OP_FETCH_ADD, ET_U64, block, 1, 2, 5, 7), ChangeLimit);
+    measure("swap", pair_req(OP_SWAP, ET_S32, block, 3, 9, 11, 13), ChangeLimit);
+    measure("fetch_max", pair_req(OP_FETCH_MAX, ET_S64, block, 4, 4, 1, 1), ChangeLimit);
+    measure("fetch_fadd", pair_req(OP_FETCH_FADD, ET_F64, block, 5, 6, 64'h3FF0_0000_0000_0000,
+                                   64'h3FF0_0000_0000_0000), ChangeLimit);
+
+    // CAS with the values the line holds, then with values it cannot hold
+    begin
+      lam_pair_probe reader = issue_pair(0, pair_read(block));
+      logic [63:0] value[NUM_SLICES];
+      longint unsigned worst = 0;
+      wait_pair(reader);
+      foreach (value[h]) value[h] = element64(reader.half[h], 7);
+      for (int i = 0; i < Repeats; i++) begin
+        lam_pair_probe probe = issue_pair(i % NUM_HOSTS, pair_cas(ET_U64, block, 7, 7, value[0], value[1],
+                                                                  value[0] + 1, value[1] + 1));
+        wait_pair(probe);
+        wait_quiet();
+        expect_pair(probe, ST_OK, ST_OK, 1, "cas");
+        foreach (value[h]) value[h]++;
+        if (pair_latency(probe) > worst) worst = pair_latency(probe);
+      end
+      report_figure("pair_latency_cas", real'(worst), "cycles from the second half's acceptance to both responses valid",
+                    "<=", real'(ChangeLimit));
+    end
+    measure("cas_failed", pair_cas(ET_U64, block, 6, 6, 64'hDEAD_0000_0000_0001, 64'hDEAD_0000_0000_0002, 0, 0),
+            ChangeLimit, 1'b0);
+  endtask
+endclass
+
+// Pairs from eight hosts to random blocks that stay cached, two blocks in
+// each cache set, sent as fast as the ports take them. Each pair has one
+// TR_OP record in each slice, so the rate is the records of both slices
+// over two.
+class pair_throughput_test extends lam_pair_flow_base;
+  localparam int unsigned Blocks = 64;
+  localparam int unsigned PerHost = 300;
+  localparam int unsigned Settle = 300;
+  localparam int unsigned Window = 1200;
+
+  line_t blocks[Blocks];
+
+  function lam_pair_req_t mixed(line_t block, int unsigned kind);
+    case (kind % 4)
+      0: return pair_read(block);
+      1: return pair_write(block, random_data(), random_data(), random_mask(), random_mask());
+      2: return pair_req(OP_FETCH_ADD, ET_U64, block, $urandom_range(7), $urandom_range(7));
+      default: return pair_cas(ET_U64, block, 2, 2, 0, 0, 1, 1);
+    endcase
+  endfunction
+
+  task automatic phase(string name, int unsigned kind);
+    longint unsigned first;
+    longint unsigned first_cycle;
+    lam_pair_probe probes[$];
+    foreach (env.hosts[h]) begin
+      for (int i = 0; i < PerHost; i++)
+        probes.push_back(issue_pair(h, mixed(blocks[$urandom_range(Blocks - 1)], kind < 4 ? kind : $urandom_range(3))));
+    end
+    wait_cycles(Settle);
+    first = env.sb.op_records[0] + env.sb.op_records[1];
+    first_cycle = env.cycle;
+    wait_cycles(Window);
+    report_figure($sformatf("pair_throughput_%s", name),
+                  real'(env.sb.op_records[0] + env.sb.op_records[1] - first) / 2.0 / real'(env.cycle - first_cycle),
+                  "pairs per cycle from eight hosts to random cached blocks");
+    wait_quiet();
+    foreach (probes[i]) check(probes[i].half[0].rsp.status != ST_RETRY,
+                              $sformatf("%s: answered ST_RETRY with every line cached", pair_name(probes[i])));
+  endtask
+
+  virtual task run();
+    bit go;
+    begin_pair_run(go);
+    if (!go) return;
+    foreach (blocks[b]) begin
+      blocks[b] = fresh_block(b % sets());
+      void'(issue_pair(b % NUM_HOSTS, pair_write(blocks[b], random_data(), random_data())));
+    end
+    wait_quiet();
+    phase("read", 0);
+    phase("fetch_add", 2);
+    phase("mixed", 4);
+    check_pair_counters("pair_throughput");
+  endtask
+endclass
+
+// Eight hosts count up a two-line counter on one block by CAS pairs. Each
+// host reads the block with a READ pair, sends a CAS pair that adds one to
+// both lines, and reads again after a CAS that was not applied.
+class pair_dcas_one_block_test extends lam_pair_flow_base;
+  localparam int unsigned PerHost = 24;  // applied CAS pairs of each host
+  localparam int unsigned Element = 3;
+
+  line_t block;
+  int unsigned cas_sent;
+  int unsigned cas_applied;
+  int unsigned reads_sent;
+
+  virtual task automatic host_thread(int unsigned host);
+    int unsigned done = 0;
+    while (done < PerHost) begin
+      lam_pair_probe reader = issue_pair(host, pair_read(block));
+      lam_pair_probe cas;
+      logic [63:0] value;
+      wait_pair(reader);
+      reads_sent++;
+      expect_pair(reader, ST_OK, ST_OK, 1, "counter read");
+      value = element64(reader.half[0], Element);
+      check(element64(reader.half[1], Element) == value,
+            $sformatf("host %0d: counter reads %0d in line 0 and %0d in line 1", host, value,
+                      element64(reader.half[1], Element)));
+      cas = issue_pair(host, pair_cas(ET_U64, block, Element, Element, value, value, value + 1, value + 1));
+      wait_pair(cas);
+      cas_sent++;
+      expect_pair(cas, ST_OK, ST_OK, -1, "counter CAS");
+      check(cas.half[0].rsp.match == applied(cas) && cas.half[1].rsp.match == applied(cas),
+            $sformatf("%s: match %b and %b with applied %b", pair_name(cas), cas.half[0].rsp.match,
+                      cas.half[1].rsp.match, applied(cas)));
+      if (applied(cas)) done++;
+    end
+    cas_applied += done;
+  endtask
+
+  virtual task run();
+    bit go;
+    longint unsigned first_cycle;
+    longint unsigned cycles;
+    lam_pair_probe probe;
+    begin_pair_run(go);
+    if (!go) return;
+    block = fresh_block();
+    probe = issue_pair(0, pair_write(block, '0, '0));
+    wait_pair(probe);
+    wait_quiet();
+
+    first_cycle = env.cycle;
+    run_hosts();
+    cycles = env.cycle - first_cycle;
+
+    probe = issue_pair(0, pair_read(block));
+    wait_pair(probe);
+    check(element64(probe.half[0], Element) == cas_applied && element64(probe.half[1], Element) == cas_applied,
+          $sformatf("counter ends at %0d and %0d after %0d applied CAS pairs", element64(probe.half[0], Element),
+                    element64(probe.half[1], Element), cas_applied));
+    $display("pair_dcas_one_block: %0d CAS pairs sent, %0d applied, %0d READ pairs, %0d cycles", cas_sent, cas_applied,
+             reads_sent, cycles);
+    report_figure("pair_dcas_one_block", real'(cas_applied) / real'(cycles),
+                  "applied CAS pairs per cycle with eight hosts on one block");
+    check_pair_counters("pair_dcas_one_block");
+  endtask
+endclass
+
+function automatic lam_test create_pair_flow_test(string name);
+  case (name)
+    "pair_order": begin pair_order_test t = new(); return t; end
+    "pair_fairness": begin pair_fairness_test t = new(); return t; end
+    "pair_latency": begin pair_latency_test t = new(); return t; end
+    "pair_throughput": begin pair_throughput_test t = new(); return t; end
+    "pair_dcas_one_block": begin pair_dcas_one_block_test t = new(); return t; end
+    default: return null;
+  endcase
+endfunction
