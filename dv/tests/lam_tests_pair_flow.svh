@@ -533,6 +533,293 @@ class pair_dcas_one_block_test extends lam_pair_flow_base;
   endtask
 endclass
 
+// RANDOM TRAFFIC WITH PAIRS
+// Random pairs of every two-line form, with broken pairs now and then, mixed
+// with the random single requests of the other tests. Twelve blocks share
+// one cache set in both slices, so halves miss, wait for ways and are
+// retried, and four blocks have sets of their own.
+class lam_pair_random_base extends lam_pair_flow_base;
+  localparam int unsigned SharedBlocks = 12;
+  localparam int unsigned OwnBlocks = 4;
+
+  int unsigned weight_pair = 30;
+  int unsigned weight_broken = 2;
+  int unsigned weight_read_s = 0;
+  int unsigned weight_evict = 0;
+  int unsigned weight_flush = 0;
+  int unsigned ecc_permille;  // single-bit flips per cycle, in thousandths
+  line_t blocks[$];
+  line_t lines[$];
+  lam_ecc_test ecc;
+  bit flipped[line_t][int unsigned];  // code words of a line flipped once
+
+  function void choose_blocks(int unsigned extents = 2);
+    int unsigned set = $urandom_range(sets() - 1);
+    for (int i = 0; i < SharedBlocks; i++) blocks.push_back(make_line(0, set, 16'h5000 + 64 * i, i % extents));
+    for (int i = 0; i < OwnBlocks; i++) blocks.push_back(make_line(0, (set + 1 + i) % sets(), 16'h5800 + i, 0));
+    foreach (blocks[b]) begin
+      lines.push_back(half_line(blocks[b], 0));
+      lines.push_back(half_line(blocks[b], 1));
+    end
+  endfunction
+
+  function lam_etype_e pick(lam_etype_e types[$]);
+    return types[$urandom_range(types.size() - 1)];
+  endfunction
+
+  // A pair of a random two-line form, on random elements
+  function lam_pair_req_t random_pair(line_t block);
+    lam_op_e op;
+    lam_etype_e etype;
+    case ($urandom_range(7))
+      0: op = OP_READ;
+      1: op = OP_WRITE;
+      2: op = OP_FETCH_ADD;
+      3: op = OP_FETCH_FADD;
+      4: op = OP_SWAP;
+      5: op = $urandom_range(1) ? OP_FETCH_MIN : OP_FETCH_MAX;
+      default: op = OP_CAS;
+    endcase
+    case (op)
+      OP_FETCH_ADD: etype = pick('{ET_S32, ET_U32, ET_S64, ET_U64});
+      OP_FETCH_FADD: etype = pick('{ET_F32, ET_F64});
+      OP_SWAP: etype = pick('{ET_S32, ET_U32, ET_F32, ET_S64, ET_U64, ET_F64});
+      OP_FETCH_MIN, OP_FETCH_MAX: etype = pick('{ET_S32, ET_S64, ET_U32, ET_U64, ET_F32, ET_F64});
+      OP_CAS: etype = env.sb.cas128 && $urandom_range(5) == 0 ? ET_B128 : pick('{ET_S32, ET_U32, ET_F32, ET_S64, ET_U64,
+                                                                                 ET_F64});
+      default: etype = ET_U64;
+    endcase
+    // a CAS compares with zero now and then, which WRITE pairs of zeros make true
+    if (op == OP_WRITE && $urandom_range(3) == 0) return pair_write(block, '0, '0);
+    if (op == OP_CAS && $urandom_range(1))
+      return pair_cas(etype, block, $urandom_range(63), $urandom_range(63), '0, '0,
+                      {$urandom, $urandom, $urandom, $urandom}, {$urandom, $urandom, $urandom, $urandom});
+    return pair_req(op, etype, block, $urandom_range(63), $urandom_range(63), {$urandom, $urandom, $urandom, $urandom},
+                    {$urandom, $urandom, $urandom, $urandom}, {$urandom, $urandom, $urandom, $urandom},
+                    {$urandom, $urandom, $urandom, $urandom});
+  endfunction
+
+  function lam_host_req_t bi_req(lam_op_e op, line_t line);
+    return request(op, lam_etype_e'($urandom_range(15)), addr_of(line, $urandom_range(63)), random_mask(),
+                   random_data(), $urandom_range(15) == 0);
+  endfunction
+
+  function lam_host_req_t flush_range(line_t line);
+    lam_host_req_t req = request(OP_FLUSH, ET_U64, addr_of(line), '0, random_data());
+    req.data[63:0] = 64'(LINE_BYTES * $urandom_range(64, 1));
+    return req;
+  endfunction
+
+  // Everything goes to the host agents directly, so that the hosts may also
+  // send EVICTs of their own. The scoreboard checks every response.
+  function void random_pairs(int unsigned per_host, logic [NUM_HOSTS-1:0] hosts = '1);
+    int unsigned total = weight_pair + weight_broken + weight_read_s + weight_evict + weight_flush + 100;
+    foreach (env.hosts[h]) begin
+      if (!hosts[h]) continue;
+      for (int i = 0; i < per_host; i++) begin
+        line_t block = blocks[$urandom_range(blocks.size() - 1)];
+        line_t line = half_line(block, $urandom_range(1));
+        int unsigned choice = $urandom_range(total - 1);
+        int unsigned gap = $urandom_range(gap_max);
+        if (choice < weight_pair) begin
+          lam_pair_req_t pair = random_pair(block);
+          env.hosts[h].push_pair(pair.half[0], pair.half[1], gap, $urandom_range(3) == 0 ? $urandom_range(4) : 0);
+          continue;
+        end
+        choice -= weight_pair;
+        if (choice < weight_broken) begin
+          lam_pair_fault_e fault = lam_pair_fault_e'($urandom_range(PAIR_POISON_SECOND));
+          lam_pair_req_t pair = pair_fault(random_pair(block), fault);
+          env.hosts[h].push_pair(pair.half[0], pair.half[1], gap, 0, 1'b1, fault == PAIR_TAG);
+          continue;
+        end
+        choice -= weight_broken;
+        if (choice < weight_read_s) env.hosts[h].push(bi_req(OP_READ_S, line), gap, 1'b1, $urandom_range(3) == 0);
+        else if (choice < weight_read_s + weight_evict)
+          env.hosts[h].push(bi_req(OP_EVICT, line), gap, 1'b1, $urandom_range(1));
+        else if (choice < weight_read_s + weight_evict + weight_flush) send(h, flush_range(line), gap);
+        else send(h, random_req(line), gap);
+      end
+    end
+  endfunction
+
+  // SINGLE-BIT ECC ERRORS
+  // A bit of a cached line's RAM word is flipped now and then, each code
+  // word of a line at most once, so that no word ever holds two flipped
+  // bits and every error stays correctable.
+  task automatic flip_bits();
+    if (ecc_permille == 0 || !env.sb.ecc) return;
+    ecc = new();
+    ecc.env = env;
+    ecc.cache_lines = cache_lines;
+    fork
+      forever begin
+        @(negedge env.ctl.clk);
+        if (!env.in_reset && $urandom_range(999) < ecc_permille) begin
+          line_t line = lines[$urandom_range(lines.size() - 1)];
+          int unsigned word = $urandom_range(NUM_LANES);
+          int entry = ecc.find_entry(line);
+          if (entry >= 0 && !(flipped.exists(line) && flipped[line].exists(word))) begin
+            flipped[line][word] = 1'b1;
+            ecc.flip_bit(slice_of(line), entry, ecc.any_bit(word));
+          end
+        end
+      end
+    join_none
+  endtask
+
+  function void hosts_share();
+    foreach (env.hosts[h]) begin
+      env.hosts[h].ack_delay_min = 1;
+      env.hosts[h].ack_delay_max = $urandom_range(40, 1);
+      env.hosts[h].bi_ready_permille = $urandom_range(1000, 600);
+      env.hosts[h].drop_permille = 2;
+      env.hosts[h].evict_permille = 5;
+      env.hosts[h].cache_read_permille = 20;
+    end
+  endfunction
+endclass
+
+// Pairs among every other operation: READ_S and EVICT with hosts that keep
+// copies and answer BIs late, posted ops, FLUSH and request errors, with
+// response backpressure, SLVERR and DECERR on memory and single-bit ECC
+// errors in the cache.
+class pair_random_test extends lam_pair_random_base;
+  localparam int unsigned PerHost = 300;
+
+  virtual task run();
+    bit go;
+    begin_pair_run(go);
+    if (!go) return;
+    open_extents(1);
+    choose_blocks();
+    weight_other = 40;
+    weight_error = 2;
+    weight_read_s = back_invalidation ? 20 : 0;
+    weight_evict = back_invalidation ? 6 : 0;
+    weight_flush = 2;
+    ecc_permille = 20;
+    if (back_invalidation) hosts_share();
+    backpressure(850, 850);
+    env.mem.read_err_permille = 15;
+    env.mem.write_err_permille = 15;
+    env.mem.decerr_permille = 300;
+    env.mem.exokay_permille = 50;
+    flip_bits();
+    random_pairs(PerHost);
+    wait_quiet();
+    check_pair_counters("pair_random");
+  endtask
+endclass
+
+// WRITE pairs with a version in both lines and READ pairs on blocks that
+// miss and are evicted often, while reads, fills and writebacks fail. A
+// READ pair whose halves are both answered ST_OK without poison must see
+// one version in both lines.
+class pair_random_errors_test extends lam_pair_random_base;
+  localparam int unsigned PerHost = 200;
+
+  int unsigned reads_compared;
+  int unsigned reads_poisoned;
+
+  virtual task automatic host_thread(int unsigned host);
+    for (int i = 0; i < PerHost; i++) begin
+      line_t block = blocks[$urandom_range(blocks.size() - 1)];
+      case ($urandom_range(5))
+        0, 1: begin
+          logic [DATA_W-1:0] version = line_of_u64({8'(host + 1), 24'(i), 32'($urandom)});
+          void'(issue_pair(host, pair_write(block, version, version, MASK_W'(8'hFF), MASK_W'(8'hFF)),
+                           $urandom_range(3)));
+        end
+        2: void'(issue(host, read_req(half_line(block, $urandom_range(1))), $urandom_range(3)));
+        3: void'(issue(host, fetch_add_req(half_line(block, $urandom_range(1)), 4, 1, ET_U64), $urandom_range(3)));
+        default: begin
+          lam_pair_probe reader = issue_pair(host, pair_read(block), $urandom_range(3));
+          wait_pair(reader);
+          if (reader.half[0].rsp.status == ST_OK && reader.half[1].rsp.status == ST_OK && !reader.half[0].rsp.poison
+              && !reader.half[1].rsp.poison) begin
+            reads_compared++;
+            check(element64(reader.half[0], 0) == element64(reader.half[1], 0),
+                  $sformatf("%s: torn block, version 0x%h in line 0 and 0x%h in line 1", pair_name(reader),
+                            element64(reader.half[0], 0), element64(reader.half[1], 0)));
+          end else begin
+            reads_poisoned++;
+          end
+        end
+      endcase
+    end
+  endtask
+
+  virtual task run();
+    bit go;
+    begin_pair_run(go);
+    if (!go) return;
+    choose_blocks(1);
+
+    // the version in data[63:0] of both lines is written first, so that a
+    // line read from memory holds one too
+    foreach (blocks[b]) void'(issue_pair(b % NUM_HOSTS, pair_write(blocks[b], '0, '0)));
+    wait_quiet();
+    backpressure(900, 900);
+    env.mem.read_err_permille = 60;
+    env.mem.write_err_permille = 60;
+    env.mem.decerr_permille = 300;
+    run_hosts();
+    wait_quiet();
+    $display("pair_random_errors: %0d READ pairs compared, %0d with an error or poison", reads_compared,
+             reads_poisoned);
+    check(reads_compared > 0, "no READ pair was answered without error");
+    check_pair_counters("pair_random_errors");
+  endtask
+endclass
+
+// Resets under random traffic with pairs, one of them while a host holds a
+// first half at its port with nothing behind it. After each reset every
+// host sends pairs again, its first message with pair set a first half.
+class pair_reset_traffic_test extends lam_pair_random_base;
+  virtual task run();
+    bit go;
+    bit opened;
+    begin_pair_run(go);
+    if (!go) return;
+    open_extents(1);
+    choose_blocks();
+    weight_other = 30;
+    weight_error = 2;
+    weight_flush = 1;
+    for (int round = 0; round < 3; round++) begin
+      backpressure(round == 1 ? 600 : 950, 900);
+      random_pairs(120, 8'h7F);
+      if (round != 1) begin
+        lam_pair_req_t lone = random_pair(blocks[0]);
+        env.hosts[7].push(lone.half[0], $urandom_range(20));
+      end
+      wait_cycles($urandom_range(700, 200));
+      env.reset($urandom_range(20, 2));
+      monitor.reset();
+
+      foreach (env.hosts[h]) begin
+        lam_pair_req_t pair = random_pair(blocks[h % blocks.size()]);
+        env.hosts[h].push_pair(pair.half[0], pair.half[1]);
+      end
+      opened = 1'b0;
+      fork
+        begin
+          env.set_extent(0, 8'hFF, 1'b1);
+          opened = 1'b1;
+        end
+      join_none
+      env.wait_ready();
+      wait (opened);
+      env.set_extent(1, 8'hFF, 1'b1);
+      wait_quiet();
+      check_pair_counters($sformatf("pair_reset_traffic round %0d", round));
+    end
+    random_pairs(60);
+    wait_quiet();
+  endtask
+endclass
+
 function automatic lam_test create_pair_flow_test(string name);
   case (name)
     "pair_order": begin pair_order_test t = new(); return t; end
@@ -540,6 +827,9 @@ function automatic lam_test create_pair_flow_test(string name);
     "pair_latency": begin pair_latency_test t = new(); return t; end
     "pair_throughput": begin pair_throughput_test t = new(); return t; end
     "pair_dcas_one_block": begin pair_dcas_one_block_test t = new(); return t; end
+    "pair_random": begin pair_random_test t = new(); return t; end
+    "pair_random_errors": begin pair_random_errors_test t = new(); return t; end
+    "pair_reset_traffic": begin pair_reset_traffic_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
