@@ -105,6 +105,18 @@ DV_TESTS := \
   bi_mark_presented bi_mark_other_slice
 DV_RANDOM_START := random_mix reset_traffic
 
+# Two-line operations, on builds with LAM_PAIR. On a build without it each
+# of these checks only that its pairs are refused.
+DV_PAIR_TESTS := \
+  pair_order pair_fairness pair_latency pair_throughput pair_dcas_one_block \
+  pair_random pair_random_errors pair_reset_traffic \
+  pair_way_wait pair_way_wait_two_blocks pair_extent_update pair_request_errors pair_write_slverr \
+  pair_ecc_parked pair_set_hold_withdraw \
+  pair_q1_crossed_ways pair_q2_extent_lag pair_q3_intake_error pair_q4_crossed_holds pair_q5_ecc_parked \
+  pair_q6_read_race \
+  target_hit_latency_pairs target_hot_line_pairs target_stream_pairs
+DV_TESTS += $(DV_PAIR_TESTS)
+
 # With BUILD=all the default build runs every test but the early-answer
 # ones, and the random starts. The minimal build runs the tests that the
 # options change, and each build with one option off runs the smoke test and
@@ -121,6 +133,9 @@ DV_BUILD_TESTS_no_ecc := smoke ecc_single_bit ecc_double_bit registers
 DV_BUILD_TESTS_no_cas128 := smoke random_mix fetching_ops reset_traffic registers
 DV_BUILD_TESTS_no_bi := smoke random_mix request_errors reset_traffic registers target_read_s_hit bi_random \
   bi_registers_off
+DV_BUILD_TESTS_no_ecc += pair_ecc_parked pair_q5_ecc_parked
+DV_BUILD_TESTS_no_cas128 += pair_request_errors pair_random
+DV_BUILD_TESTS_no_bi += pair_random
 
 DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128 no_bi
 DV_BUILDS = $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),$(BUILD))
