@@ -103,6 +103,7 @@ DV_TESTS := \
   bi_lock_reserve_after_refusal bi_lock_change_behind_evict bi_lock_recall_end bi_lock_unpin_backlog \
   bi_lock_mark_cleared \
   bi_mark_presented bi_mark_other_slice
+DV_TESTS += pair_ops pair_port_checks pair_reset
 DV_RANDOM_START := random_mix reset_traffic
 
 # Two-line operations, on builds with LAM_PAIR. On a build without it each
@@ -136,6 +137,7 @@ DV_BUILD_TESTS_no_bi := smoke random_mix request_errors reset_traffic registers 
 DV_BUILD_TESTS_no_ecc += pair_ecc_parked pair_q5_ecc_parked
 DV_BUILD_TESTS_no_cas128 += pair_request_errors pair_random
 DV_BUILD_TESTS_no_bi += pair_random
+DV_BUILD_TESTS_no_cas128 += pair_ops
 
 DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128 no_bi
 DV_BUILDS = $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),$(BUILD))
