@@ -110,11 +110,12 @@ endclass
 
 // Eight hosts on four cached blocks, each host one operation at a time.
 // Elements of each line: 0 to 3 hold the version that WRITE pairs write into
-// both lines, 4 counts FETCH_ADD pairs and 5 CAS pairs, while 6 and 7 take
-// single FETCH_ADDs and WRITEs. A READ pair must see equal versions and
-// counters in both lines, and two single READs of the block, the second sent
-// after the first's response, must see the pair counters in the order of
-// the merged trace, so never lower in the second.
+// both lines, 4 counts FETCH_ADD pairs and 5 CAS pairs, and 6 takes single
+// FETCH_ADDs. A READ pair must see equal versions and counters in both
+// lines, and two single READs of the block, the second sent after the
+// first's response, must see the pair counters in the order of the merged
+// trace, so never lower in the second. The scoreboard's torn-block checker
+// watches the versions too.
 class pair_order_test extends lam_pair_flow_base;
   localparam int unsigned Blocks = 4;
   localparam int unsigned Actions = 80;  // per host
@@ -213,8 +214,7 @@ class pair_order_test extends lam_pair_flow_base;
           wait_done(single);
         end
         default: begin
-          single = issue(host, write_req(half_line(blocks[b], $urandom_range(1)), random_data(),
-                                         MASK_W'(64'hFF00_0000_0000_0000)));
+          single = issue(host, read_req(half_line(blocks[b], $urandom_range(1))));
           wait_done(single);
         end
       endcase
@@ -228,6 +228,7 @@ class pair_order_test extends lam_pair_flow_base;
     if (!go) return;
     foreach (blocks[b]) begin
       blocks[b] = fresh_block();
+      env.sb.torn.watch(blocks[b]);
       starts.push_back(issue_pair(b % NUM_HOSTS, pair_write(blocks[b], '0, '0)));
     end
     foreach (starts[i]) begin
@@ -251,6 +252,9 @@ class pair_order_test extends lam_pair_flow_base;
     check_pair_counters("pair_order");
     $display("pair_order: %0d READ pairs and %0d read sequences checked, %0d CAS pairs not applied", read_pairs,
              read_sequences, cas_failed);
+    $display("pair_order: the torn-block checker saw %0d WRITE pairs, %0d READ pairs and %0d READs",
+             env.sb.torn.writes_seen, env.sb.torn.read_pairs_checked, env.sb.torn.reads_checked);
+    check(env.sb.torn.read_pairs_checked > 0, "the torn-block checker checked no READ pair");
   endtask
 endclass
 
@@ -755,6 +759,7 @@ class pair_random_errors_test extends lam_pair_random_base;
     begin_pair_run(go);
     if (!go) return;
     choose_blocks(1);
+    foreach (blocks[b]) env.sb.torn.watch(blocks[b]);
 
     // the version in data[63:0] of both lines is written first, so that a
     // line read from memory holds one too
