@@ -7,7 +7,10 @@ class lam_pair_flow_base extends lam_pair_test;
   task automatic begin_pair_run(output bit go);
     begin_pair();
     go = pair_build;
-    if (go) return;
+    if (go) begin
+      read_pair_counters(pair_base);
+      return;
+    end
     $display("no LAM_PAIR in this build: the test checks only that pairs are refused");
     begin
       line_t block = fresh_block();
@@ -87,24 +90,12 @@ class lam_pair_flow_base extends lam_pair_test;
   endfunction
 
   // PAIR COUNTERS
-  // Once idle, both slices count the same halves, and every admitted half is
-  // applied or failed.
-  task automatic read_pair_counters(int unsigned slice, output logic [APB_DATA_W-1:0] values[4]);
-    foreach (values[i]) read_counter(slice, 22 + i, values[i]);
-  endtask
+  // Counters 22 to 25 against the scoreboard's records since begin_pair_run
+  // or the last reset.
+  logic [APB_DATA_W-1:0] pair_base[NUM_SLICES][4];
 
-  task automatic check_pair_counters(string when);
-    logic [APB_DATA_W-1:0] values[NUM_SLICES][4];
-    wait_quiet();
-    foreach (values[s]) read_pair_counters(s, values[s]);
-    for (int i = 0; i < 4; i++)
-      check(values[0][i] == values[1][i],
-            $sformatf("%s: pair counter %0d reads %0d in slice 0 and %0d in slice 1", when, 22 + i, values[0][i],
-                      values[1][i]));
-    foreach (values[s])
-      check(values[s][0] == values[s][1] + values[s][2],
-            $sformatf("%s: slice %0d counts %0d admitted halves, %0d applied and %0d failed", when, s, values[s][0],
-                      values[s][1], values[s][2]));
+  task automatic check_pair_counts(string what);
+    check_pair_counters(pair_base, what);
   endtask
 endclass
 
@@ -249,7 +240,7 @@ class pair_order_test extends lam_pair_flow_base;
                       element64(probe.half[0], FetchElement), element64(probe.half[0], CasElement), fetch_pairs[b],
                       cas_pairs[b]));
     end
-    check_pair_counters("pair_order");
+    check_pair_counts("pair_order");
     $display("pair_order: %0d READ pairs and %0d read sequences checked, %0d CAS pairs not applied", read_pairs,
              read_sequences, cas_failed);
     $display("pair_order: the torn-block checker saw %0d WRITE pairs, %0d READ pairs and %0d READs",
@@ -342,7 +333,7 @@ class pair_fairness_test extends lam_pair_flow_base;
     end
     $display("pair_fairness: longest wait for a completion %0d cycles for pairs and %0d for single requests",
              worst_pair, worst_single);
-    check_pair_counters("pair_fairness");
+    check_pair_counts("pair_fairness");
   endtask
 endclass
 
@@ -467,7 +458,7 @@ class pair_throughput_test extends lam_pair_flow_base;
     phase("read", 0);
     phase("fetch_add", 2);
     phase("mixed", 4);
-    check_pair_counters("pair_throughput");
+    check_pair_counts("pair_throughput");
   endtask
 endclass
 
@@ -533,7 +524,7 @@ class pair_dcas_one_block_test extends lam_pair_flow_base;
              reads_sent, cycles);
     report_figure("pair_dcas_one_block", real'(cas_applied) / real'(cycles),
                   "applied CAS pairs per cycle with eight hosts on one block");
-    check_pair_counters("pair_dcas_one_block");
+    check_pair_counts("pair_dcas_one_block");
   endtask
 endclass
 
@@ -572,7 +563,7 @@ class lam_pair_random_base extends lam_pair_flow_base;
   endfunction
 
   // A pair of a random two-line form, on random elements
-  function lam_pair_req_t random_pair(line_t block);
+  function lam_pair_req_t mixed_pair(line_t block);
     lam_op_e op;
     lam_etype_e etype;
     case ($urandom_range(7))
@@ -626,14 +617,14 @@ class lam_pair_random_base extends lam_pair_flow_base;
         int unsigned choice = $urandom_range(total - 1);
         int unsigned gap = $urandom_range(gap_max);
         if (choice < weight_pair) begin
-          lam_pair_req_t pair = random_pair(block);
+          lam_pair_req_t pair = mixed_pair(block);
           env.hosts[h].push_pair(pair.half[0], pair.half[1], gap, $urandom_range(3) == 0 ? $urandom_range(4) : 0);
           continue;
         end
         choice -= weight_pair;
         if (choice < weight_broken) begin
           lam_pair_fault_e fault = lam_pair_fault_e'($urandom_range(PAIR_POISON_SECOND));
-          lam_pair_req_t pair = pair_fault(random_pair(block), fault);
+          lam_pair_req_t pair = pair_fault(mixed_pair(block), fault);
           env.hosts[h].push_pair(pair.half[0], pair.half[1], gap, 0, 1'b1, fault == PAIR_TAG);
           continue;
         end
@@ -712,7 +703,7 @@ class pair_random_test extends lam_pair_random_base;
     flip_bits();
     random_pairs(PerHost);
     wait_quiet();
-    check_pair_counters("pair_random");
+    check_pair_counts("pair_random");
   endtask
 endclass
 
@@ -774,7 +765,7 @@ class pair_random_errors_test extends lam_pair_random_base;
     $display("pair_random_errors: %0d READ pairs compared, %0d with an error or poison", reads_compared,
              reads_poisoned);
     check(reads_compared > 0, "no READ pair was answered without error");
-    check_pair_counters("pair_random_errors");
+    check_pair_counts("pair_random_errors");
   endtask
 endclass
 
@@ -796,15 +787,17 @@ class pair_reset_traffic_test extends lam_pair_random_base;
       backpressure(round == 1 ? 600 : 950, 900);
       random_pairs(120, 8'h7F);
       if (round != 1) begin
-        lam_pair_req_t lone = random_pair(blocks[0]);
+        lam_pair_req_t lone = mixed_pair(blocks[0]);
         env.hosts[7].push(lone.half[0], $urandom_range(20));
       end
       wait_cycles($urandom_range(700, 200));
       env.reset($urandom_range(20, 2));
       monitor.reset();
+      env.sb.clear_counts();
+      foreach (pair_base[s, i]) pair_base[s][i] = 0;
 
       foreach (env.hosts[h]) begin
-        lam_pair_req_t pair = random_pair(blocks[h % blocks.size()]);
+        lam_pair_req_t pair = mixed_pair(blocks[h % blocks.size()]);
         env.hosts[h].push_pair(pair.half[0], pair.half[1]);
       end
       opened = 1'b0;
@@ -818,7 +811,7 @@ class pair_reset_traffic_test extends lam_pair_random_base;
       wait (opened);
       env.set_extent(1, 8'hFF, 1'b1);
       wait_quiet();
-      check_pair_counters($sformatf("pair_reset_traffic round %0d", round));
+      check_pair_counts($sformatf("pair_reset_traffic round %0d", round));
     end
     random_pairs(60);
     wait_quiet();

@@ -163,7 +163,7 @@ class pair_way_wait_test extends lam_pair_review_base;
       $display("pair_way_wait: hold %0d cycles, %0d of %0d pairs retried", holds[v], retries, Blocks);
       check(retries > 0, $sformatf("hold %0d: no pair met the pinned set, so the case was not built", holds[v]));
     end
-    check_pair_counters("pair_way_wait");
+    check_pair_counts("pair_way_wait");
   endtask
 endclass
 
@@ -227,7 +227,7 @@ class pair_way_wait_two_blocks_test extends lam_pair_review_base;
       foreach (pairs[p]) expect_pair(pairs[p], ST_OK, ST_OK, 1, "sent again alone");
       wait_quiet();
     end
-    check_pair_counters("pair_way_wait_two_blocks");
+    check_pair_counts("pair_way_wait_two_blocks");
   endtask
 endclass
 
@@ -278,7 +278,7 @@ class pair_q1_crossed_ways_test extends lam_pair_review_base;
       wait_quiet();
     end
     $display("pair_q1_crossed_ways: %0d of 16 pairs retried", retries);
-    check_pair_counters("pair_q1_crossed_ways");
+    check_pair_counts("pair_q1_crossed_ways");
   endtask
 endclass
 
@@ -370,7 +370,7 @@ class pair_extent_update_test extends lam_pair_extent_base;
     foreach (pairs[i]) check_split(pairs[i]);
     $display("pair_extent_update: %0d pairs against %0d extent writes", pairs.size(), completions.size());
     write_extent(8'hFF, 1'b1);
-    check_pair_counters("pair_extent_update");
+    check_pair_counts("pair_extent_update");
   endtask
 endclass
 
@@ -428,7 +428,7 @@ class pair_q2_extent_lag_test extends lam_pair_extent_base;
       wait_quiet();
     end
     write_extent(8'hFF, 1'b1);
-    check_pair_counters("pair_q2_extent_lag");
+    check_pair_counts("pair_q2_extent_lag");
   endtask
 endclass
 
@@ -548,7 +548,7 @@ class pair_request_errors_test extends lam_pair_error_base;
       wait_pair(probe);
       expect_pair(probe, ST_OK, ST_OK, -1, "well formed pair");
     end
-    check_pair_counters("pair_request_errors");
+    check_pair_counts("pair_request_errors");
   endtask
 endclass
 
@@ -592,7 +592,7 @@ class pair_q3_intake_error_test extends lam_pair_error_base;
       wait_quiet();
     end
     env.set_extent(1, 8'hFF, 1'b1);
-    check_pair_counters("pair_q3_intake_error");
+    check_pair_counts("pair_q3_intake_error");
   endtask
 endclass
 
@@ -659,7 +659,7 @@ class pair_write_slverr_test extends lam_pair_review_base;
       wait_pair(probe);
       expect_pair(probe, ST_OK, ST_OK, 1, "READ pair after the failed writeback");
     end
-    check_pair_counters("pair_write_slverr");
+    check_pair_counts("pair_write_slverr");
   endtask
 endclass
 
@@ -780,7 +780,7 @@ class pair_ecc_parked_test extends lam_pair_ecc_base;
                         probe.half[parked].rsp.poison, probe.half[0].rsp.match, probe.half[1].rsp.match));
       end
     end
-    check_pair_counters("pair_ecc_parked");
+    check_pair_counts("pair_ecc_parked");
   endtask
 endclass
 
@@ -820,7 +820,7 @@ class pair_q5_ecc_parked_test extends lam_pair_ecc_base;
             $sformatf("block 0x%0h: READ pair sees poison %b and %b", block, reader.half[0].rsp.poison,
                       reader.half[1].rsp.poison));
     end
-    check_pair_counters("pair_q5_ecc_parked");
+    check_pair_counts("pair_q5_ecc_parked");
   endtask
 endclass
 
@@ -900,7 +900,7 @@ class pair_set_hold_withdraw_test extends lam_pair_hold_base;
       if (retries > 0 && holds_after[0] + holds_after[1] > holds_before[0] + holds_before[1]) withdrawn++;
     end
     check(withdrawn > 0, "no sweep point raised a set hold and retried a pair, so the case was not built");
-    check_pair_counters("pair_set_hold_withdraw");
+    check_pair_counts("pair_set_hold_withdraw");
   endtask
 endclass
 
@@ -950,7 +950,7 @@ class pair_q4_crossed_holds_test extends lam_pair_hold_base;
     end
     counters(SetHoldCounter, holds_after);
     expect_rise("set_hold", holds_before, holds_after, 1, 1);
-    check_pair_counters("pair_q4_crossed_holds");
+    check_pair_counts("pair_q4_crossed_holds");
   endtask
 endclass
 
@@ -1014,7 +1014,7 @@ class pair_q6_read_race_test extends lam_pair_review_base;
     $display("pair_q6_read_race: the READ pair saw the old version %0d times and the new one %0d times", seen_old,
              seen_new);
     check(seen_old > 0 && seen_new > 0, "the sweep never put the READ pair on both sides of a writing pair");
-    check_pair_counters("pair_q6_read_race");
+    check_pair_counts("pair_q6_read_race");
   endtask
 endclass
 
