@@ -932,8 +932,8 @@ class pair_q4_crossed_holds_test extends lam_pair_hold_base;
     learn(a, a_values);
     learn(b, b_values);
     cache('{half_line(a, 0), half_line(b, 1)});
-    for (int s = 0; s < NUM_SLICES; s++) pin_ways(s, set, PinCycles);
     counters(SetHoldCounter, holds_before);
+    for (int s = 0; s < NUM_SLICES; s++) pin_ways(s, set, PinCycles);
 
     hold_lines('{half_line(a, 0), half_line(b, 1)}, Hold, 3, 2, changes);
     singles[0] = issue(0, fetch_add_req(half_line(b, 0), 4, 1, ET_U64));
