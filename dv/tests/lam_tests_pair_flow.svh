@@ -547,6 +547,7 @@ class lam_pair_random_base extends lam_pair_flow_base;
   line_t lines[$];
   lam_ecc_test ecc;
   bit flipped[line_t][int unsigned];  // code words of a line flipped once
+  int unsigned flip_count;
 
   function void choose_blocks(int unsigned extents = 2);
     int unsigned set = $urandom_range(sets() - 1);
@@ -650,12 +651,13 @@ class lam_pair_random_base extends lam_pair_flow_base;
     fork
       forever begin
         @(negedge env.ctl.clk);
-        if (!env.in_reset && $urandom_range(999) < ecc_permille) begin
+        if (ecc_permille > 0 && !env.in_reset && $urandom_range(999) < ecc_permille) begin
           line_t line = lines[$urandom_range(lines.size() - 1)];
           int unsigned word = $urandom_range(NUM_LANES);
           int entry = ecc.find_entry(line);
           if (entry >= 0 && !(flipped.exists(line) && flipped[line].exists(word))) begin
             flipped[line][word] = 1'b1;
+            flip_count++;
             ecc.flip_bit(slice_of(line), entry, ecc.any_bit(word));
           end
         end
@@ -693,7 +695,7 @@ class pair_random_test extends lam_pair_random_base;
     weight_read_s = back_invalidation ? 20 : 0;
     weight_evict = back_invalidation ? 6 : 0;
     weight_flush = 2;
-    ecc_permille = 20;
+    ecc_permille = 40;
     if (back_invalidation) hosts_share();
     backpressure(850, 850);
     env.mem.read_err_permille = 15;
@@ -703,6 +705,8 @@ class pair_random_test extends lam_pair_random_base;
     flip_bits();
     random_pairs(PerHost);
     wait_quiet();
+    ecc_permille = 0;
+    $display("pair_random: %0d code words flipped", flip_count);
     check_pair_counts("pair_random");
   endtask
 endclass
