@@ -681,7 +681,7 @@ class lam_pair_ecc_base extends lam_pair_review_base;
   function void flip(line_t line, int unsigned word, int unsigned bits[$]);
     int entry = ecc.find_entry(line);
     check(entry >= 0, $sformatf("line 0x%0h is not cached", line));
-    if (entry < 0) return;
+    if (entry < 0 || !env.sb.ecc) return;
     foreach (bits[i]) ecc.flip_bit(slice_of(line), entry, ecc.word_bit(word, bits[i]));
   endfunction
 
