@@ -105,6 +105,7 @@ DV_TESTS := \
   bi_mark_presented bi_mark_other_slice
 DV_TESTS += pair_data
 DV_TESTS += pair_ops pair_port_checks pair_reset pair_checker
+DV_TESTS += pair_slice
 DV_RANDOM_START := random_mix reset_traffic
 
 # Two-line operations, on builds with LAM_PAIR. On a build without it each
