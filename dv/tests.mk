@@ -142,12 +142,14 @@ DV_RUNS = $(DV_OUT)/$(firstword $(DV_BUILDS))/model_fp.result $(DV_UNIT_RESULTS)
   $(foreach b,$(DV_BUILDS),$(patsubst %,$(DV_OUT)/$(b)/%.result,$(call DV_BUILD_TESTS,$(b)) $(call DV_BUILD_STARTS,$(b))))
 
 # UNIT TESTBENCHES
-# The snoop filter's and the BI tracker's own testbenches do not depend on a
-# build option. They run once, with the default build's runs, whether alone
-# or under BUILD=all, and each counts as one run.
+# The snoop filter's, the BI tracker's and the data pipeline's own
+# testbenches do not depend on a build option. They run once, with the
+# default build's runs, whether alone or under BUILD=all, and each counts as
+# one run.
 include dv/sfilt/sfilt.mk
 include dv/bitrk/bitrk.mk
-DV_UNITS := sfilt_unit bitrk_unit
+include dv/pipe/pipe.mk
+DV_UNITS := sfilt_unit bitrk_unit pipe_unit
 DV_UNIT_RESULTS = $(if $(filter default,$(DV_BUILDS)),$(patsubst %,$(DV_OUT)/default/%.result,$(DV_UNITS)))
 
 .PHONY: dv-test dv-runs
@@ -209,6 +211,14 @@ $(DV_OUT)/%/sfilt_unit.result:
 	@begin=$$(date +%s); \
 	if timeout $(DV_TIMEOUT) $(MAKE) --no-print-directory sfilt-test SEED=$(SEED) SFILT_OUT=$(dir $@)sfilt \
 	     > $(dir $@)sfilt_unit.log 2>&1; then \
+	  echo "PASS $$(($$(date +%s) - begin))" > $@; else echo "FAIL $$(($$(date +%s) - begin))" > $@; fi
+
+# The data pipeline testbench, directed and without a seed.
+$(DV_OUT)/%/pipe_unit.result:
+	@mkdir -p $(dir $@)
+	@begin=$$(date +%s); \
+	if timeout $(DV_TIMEOUT) $(MAKE) --no-print-directory pipe-test PIPE_OUT=$(dir $@)pipe \
+	     > $(dir $@)pipe_unit.log 2>&1; then \
 	  echo "PASS $$(($$(date +%s) - begin))" > $@; else echo "FAIL $$(($$(date +%s) - begin))" > $@; fi
 
 # The tracker testbench at the seed of the run and the two after it.
