@@ -333,8 +333,8 @@ module tb_pipe;
     check(line == fill, "fill probe: line not installed unchanged");
 
     // CAS FINAL AFTER THE FILL PROBE
-    // Applied with its own compare equal: match 1, the new value stored,
-    // and the record repeats the probe's miss bit.
+    // Applied with its own compare equal: match 1 and the new value stored.
+    // The memory read belongs to the probe's record, so this one has miss 0.
     slot.kind = SLOT_OP;
     slot.reads_entry = 1'b1;
     slot.probe = 1'b0;
@@ -344,7 +344,7 @@ module tb_pipe;
           && !seen.rsp.half && element_of(seen.rsp.data, 0) == element_of(fill, 0),
           $sformatf("CAS final: response %p", seen.rsp));
     check(seen.final_valid && seen.final_entry == 3 && !seen.park_valid, "CAS final: final report");
-    check(seen.trace.kind == TR_OP && seen.trace.applied && seen.trace.miss && seen.applied_event
+    check(seen.trace.kind == TR_OP && seen.trace.applied && !seen.trace.miss && seen.applied_event
           && !seen.failed_event, $sformatf("CAS final: record %p", seen.trace));
     read_entry(7, line);
     check(element_of(line, 0) == 64'hDEAD, $sformatf("CAS final: element 0x%h", element_of(line, 0)));
@@ -416,6 +416,8 @@ module tb_pipe;
     issue(slot);
     check(seen.park_valid && seen.vote.vote == PV_NO && seen.vote.cls == PV_RETRY && seen.out == PO_RETRY
           && !seen.resp_valid, "no-line probe: vote");
+    check(seen.trace.kind == TR_PROBE && !seen.trace.miss && seen.trace.status == ST_RETRY,
+          $sformatf("no-line probe: record %p", seen.trace));
     slot.probe = 1'b0;
     slot.answer = 1'b1;
     slot.pair_out = PO_RETRY;
@@ -532,6 +534,43 @@ module tb_pipe;
     issue(slot);
     check(seen.resp_valid && seen.rsp.pair && !seen.rsp.half && !seen.park_valid && !seen.final_valid
           && !seen.trace.pair, "failed port check: response or report");
+
+    // FAILED FILL
+    // The line is installed poisoned, the vote is no, and the record shows
+    // the error. A WRITE half votes the same.
+    payloads[17] = request(OP_FETCH_ADD, 0, operand(0, 64'h1));
+    slot = half_slot(SLOT_READ_RET, 17, 20, CL_FETCH, 17);
+    slot.probe = 1'b1;
+    slot.poison = 1'b1;
+    slot.mem_err = 1'b1;
+    slot.no_update = 1'b1;
+    issue(slot, fill);
+    check(seen.park_valid && seen.vote.vote == PV_NO && seen.vote.cls == PV_OTHER && seen.out == PO_MEM_ERR
+          && !seen.resp_valid && !seen.rewrite_valid, $sformatf("failed fill: vote %p", seen.vote));
+    check(seen.trace.kind == TR_PROBE && seen.trace.miss && seen.trace.status == ST_MEM_ERR && seen.trace.poison,
+          $sformatf("failed fill: record %p", seen.trace));
+    slot.kind = SLOT_OP;
+    slot.reads_entry = 1'b1;
+    slot.mem_err = 1'b0;
+    slot.probe = 1'b0;
+    slot.answer = 1'b1;
+    slot.pair_out = PO_MEM_ERR;
+    issue(slot);
+    check(seen.resp_valid && seen.rsp.status == ST_MEM_ERR && seen.rsp.poison && seen.rsp.data == '0
+          && !seen.trace.miss, $sformatf("failed fill: answer %p", seen.rsp));
+    payloads[18] = request(OP_WRITE, 0, '1);
+    slot = half_slot(SLOT_READ_RET, 18, 21, CL_WRITE, 18);
+    slot.probe = 1'b1;
+    slot.poison = 1'b1;
+    slot.mem_err = 1'b1;
+    issue(slot, fill);
+    check(seen.vote.vote == PV_NO && seen.out == PO_MEM_ERR, "failed fill of a WRITE half: vote");
+    payloads[19] = request(OP_WRITE, 0, '1);
+    slot = half_slot(SLOT_READ_RET, 19, 22, CL_WRITE, 19);
+    slot.probe = 1'b1;
+    slot.poison = 1'b1;
+    issue(slot, fill);
+    check(seen.vote.vote == PV_YES, "poisoned fill of a WRITE half: vote");
 
     // READ HALF AND A SINGLE REQUEST
     payloads[15] = request(OP_READ, 0, '0, 1'b1, 1'b1);

@@ -109,22 +109,6 @@ module lam_lcache_retire
   assign answer = slot_d7.answer;
   assign pair_final = slot_d7.pair && !probe && has_response(slot_d7.kind);
 
-  // The TR_OP record of a probed half repeats the miss bit of its probe,
-  // kept by pair entry from the probe's D7 to the final slot's.
-  logic [PAIR_ENTRIES-1:0] probe_miss_q;
-  logic probed_miss;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      probe_miss_q <= '0;
-    end else if (valid_d7 && probe) begin
-      probe_miss_q[slot_d7.pair_entry] <= (slot_d7.kind == SLOT_READ_RET);
-    end
-  end
-
-  assign probed_miss = pair_final && slot_d7.req_kind.pair
-      && (slot_d7.kind inside {SLOT_OP, SLOT_DROP}) && probe_miss_q[slot_d7.pair_entry];
-
   // STICKY FLAGS
   logic is_read;
   logic is_fetch;
@@ -391,10 +375,7 @@ module lam_lcache_retire
         trace.kind = (info_d7.op == OP_FLUSH) ? TR_FLUSH : TR_OP;
         request_record = 1'b1;
       end
-      SLOT_OP, SLOT_DROP: begin
-        trace.miss = probed_miss;
-        request_record = 1'b1;
-      end
+      SLOT_OP, SLOT_DROP: request_record = 1'b1;
       SLOT_FILL, SLOT_READ_RET: begin
         trace.miss = 1'b1;
         request_record = 1'b1;
@@ -482,12 +463,18 @@ module lam_lcache_retire
       end
     endcase
 
-    // A probe records the line it saw and makes no completion.
+    // A probe records the line it saw and makes no completion. Its miss bit
+    // and status tell a fill, a failed fill and a given-up way wait apart.
     if (probe) begin
       trace.kind = TR_PROBE;
       trace.applied = 1'b0;
       trace.status = ST_OK;
       trace.miss = (slot_d7.kind == SLOT_READ_RET);
+      if (slot_d7.kind == SLOT_DROP) begin
+        trace.status = ST_RETRY;
+      end else if (slot_d7.mem_err) begin
+        trace.status = ST_MEM_ERR;
+      end
       trace.poison = slot_d7.poison;
       trace.grant = 1'b0;
       trace.flags = '0;
@@ -549,9 +536,9 @@ module lam_lcache_retire
       slice_csr_trace_valid <= valid_d7;
       pipe_rbuf_done_valid <= valid_d7 && request_record;
       pipe_evt_hit <= valid_d7 && (slot_d7.kind inside {SLOT_OP, SLOT_DROP}) && !probe
-          && !probed_miss;
-      pipe_evt_miss <= valid_d7 && (((slot_d7.kind inside {SLOT_FILL, SLOT_READ_RET, SLOT_WRITE_MISS})
-          && !probe) || probed_miss);
+          && (rsp.status != ST_RETRY);
+      pipe_evt_miss <= valid_d7 && (slot_d7.kind inside {SLOT_FILL, SLOT_READ_RET, SLOT_WRITE_MISS})
+          && !probe;
       pipe_evt_writeback <= valid_d7
           && (slot_d7.kind inside {SLOT_EVICT, SLOT_POISON_WB, SLOT_FLUSH_WB});
       pipe_evt_fold <= valid_d7 && ((slot_d7.kind == SLOT_FOLD)
