@@ -578,6 +578,39 @@ static void test_read_s_errors(void) {
   expect("model errors", (uint64_t)lam_model_error_count(), 0);
 }
 
+/* Probes vote on the line as it is, and only the fill changes it. */
+static void test_pairs(void) {
+  request_t req;
+  response_t rsp;
+  svBitVecVal data[16];
+  int poison;
+
+  setup(1, 1);
+  memory_line(2, 8, 8, 0x55, 0);
+  memory_line(3, 0, 8, 0x66, 1);
+  req = request(CAS, S64, 0x88, 1);
+  set_data(&req, 8, 8, 0x55);
+  set_data(&req, 40, 8, 0x99);
+  expect("probe fill, compare holds", (uint64_t)lam_model_probe(0, req.bits, 1, 0), 0);
+  set_data(&req, 8, 8, 0x56);
+  expect("compare fails", (uint64_t)lam_model_probe(0, req.bits, 0, 0), 2);
+  lam_model_pair_apply(0, req.bits, rsp.bits);
+  expect("memory unchanged before a writeback", memory_read(2, 8, 8, &poison), 0x55);
+  expect("applied CAS match", rsp_match(&rsp), 1);
+  expect("applied CAS old", rsp_data(&rsp, 8, 8), 0x55);
+  expect("element after CAS", (uint64_t)lam_model_element(req.bits, data), 0);
+  expect("element value", get_bits(data, 64, 64), 0x99);
+  expect("element alone", get_bits(data, 0, 64), 0);
+
+  req = request(FETCH_ADD, S64, 0xC0, 2);
+  expect("poisoned line", (uint64_t)lam_model_probe(0, req.bits, 1, 0), 0x11);
+  req = request(WRITE, 0, 0xC0, 3);
+  expect("write on a poisoned line", (uint64_t)lam_model_probe(0, req.bits, 0, 0), 0x10);
+  req = request(WRITE, 0, 0x100, 4);
+  expect("write fill error", (uint64_t)lam_model_probe(0, req.bits, 1, 1), 0x13);
+  expect("model errors", (uint64_t)lam_model_error_count(), 0);
+}
+
 int main(void) {
   test_errors();
   test_fetching();
@@ -592,6 +625,7 @@ int main(void) {
   test_read_s();
   test_holders();
   test_read_s_errors();
+  test_pairs();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }

@@ -219,7 +219,7 @@ class lam_host_agent;
       present_cycle = cycle;
     end
     if (vif.rsp_valid && vif.rsp_ready) begin
-      lam_txn txn = find_txn(vif.rsp.tag);
+      lam_txn txn = find_txn(vif.rsp);
       if (txn != null && txn.req.op == OP_READ_S) shared_response(txn, vif.rsp);
       sb.response(host, vif.rsp, present_cycle, cycle);
       presenting = 1'b0;
@@ -279,9 +279,12 @@ class lam_host_agent;
     end
   endfunction
 
-  function lam_txn find_txn(logic [TAG_W-1:0] tag);
+  // The halves of a pair share a tag and are told apart by half.
+  function lam_txn find_txn(lam_host_rsp_t rsp);
     for (int i = 0; i < sb.outstanding[host].size(); i++) begin
-      if (!sb.outstanding[host][i].responded && sb.outstanding[host][i].req.tag == tag) return sb.outstanding[host][i];
+      lam_txn txn = sb.outstanding[host][i];
+      if (txn.responded || txn.req.tag != rsp.tag || txn.req.pair != rsp.pair) continue;
+      if (!rsp.pair || txn.req.addr[SLICE_BIT] == rsp.half) return txn;
     end
     return null;
   endfunction

@@ -870,9 +870,11 @@ class lam_scoreboard;
   lam_txn probe_open[line_t];  // a half between its TR_PROBE and TR_OP records
   lam_txn entry_user[PAIR_ENTRIES];  // a half of the pair that uses the entry
   int unsigned entry_ops[PAIR_ENTRIES];  // TR_OP records of that pair so far
+  lam_txn block_pairs[line_t][NUM_SLICES][$];  // first halves by TR_OP, until both slices have shown them
   lam_torn_check torn;
   longint unsigned pair_steps;
   longint unsigned pairs_applied;
+  longint unsigned withdrawals_taken;  // halves that voted yes and answer ST_RETRY
   longint unsigned probe_records;
   longint unsigned port_errors;
   longint unsigned pair_applied_records[NUM_SLICES];  // TR_OP records of halves, as counters 23 to 25 count them
@@ -949,7 +951,8 @@ class lam_scoreboard;
 
   // At a TR_OP record, as it comes
   function void pair_record(int slice, lam_trace_t rec, lam_txn txn);
-    if (probe_open.exists(rec.line) && probe_open[rec.line] != txn)
+    // An intake error takes no lock, so its record may come at any time.
+    if (probe_open.exists(rec.line) && probe_open[rec.line] != txn && !status_is_error(rec.status))
       fail($sformatf("trace %0d: TR_OP of host %0d tag %0d on line 0x%0h between the TR_PROBE and TR_OP of host %0d tag %0d",
                      slice, rec.host, rec.tag, rec.line, probe_open[rec.line].host, probe_open[rec.line].req.tag));
     if (txn.partner == null) begin
@@ -976,6 +979,22 @@ class lam_scoreboard;
       fail($sformatf("trace %0d: the half of host %0d tag %0d has a TR_PROBE and the intake error %s", slice,
                      rec.host, rec.tag, rec.status.name()));
     if (txn.req.op == OP_WRITE) torn.write_record(slice, rec, txn);
+    block_order(slice, rec, txn);
+  endfunction
+
+  // Two pairs on one block have their TR_OP records in the same order in
+  // both slices.
+  function void block_order(int slice, lam_trace_t rec, lam_txn txn);
+    line_t block = {rec.line[LINE_ADDR_W-1:1], 1'b0};
+    block_pairs[block][slice].push_back(txn.req.addr[SLICE_BIT] ? txn.partner : txn);
+    while (block_pairs[block][0].size() > 0 && block_pairs[block][1].size() > 0) begin
+      lam_txn first = block_pairs[block][0].pop_front();
+      lam_txn other = block_pairs[block][1].pop_front();
+      if (first != other)
+        fail($sformatf("block 0x%0h: the pairs of host %0d tag %0d and host %0d tag %0d have their TR_OP records in opposite orders in the two slices",
+                       block, first.host, first.req.tag, other.host, other.req.tag));
+    end
+    if (block_pairs[block][0].size() == 0 && block_pairs[block][1].size() == 0) block_pairs.delete(block);
   endfunction
 
   // A TR_PROBE is matched to the half of its host, tag and line, and takes
@@ -1120,6 +1139,16 @@ class lam_scoreboard;
       else if (txn.req.op == OP_READ || !txn.probed) votes[h] = VOTE_YES;
       else votes[h] = txn.vote;
     end
+    // A half that voted yes may withdraw before the decision, which leaves
+    // no record of its own. Its TR_OP then shows ST_RETRY, and the replay
+    // takes the withdrawal from there.
+    for (int h = 0; h < NUM_SLICES; h++) begin
+      if (votes[h] == VOTE_YES && events[h].txn.probed && events[h].rec.status == ST_RETRY
+          && !events[h].rec.applied) begin
+        votes[h] = VOTE_RETRY;
+        withdrawals_taken++;
+      end
+    end
     if (intake[0] != intake[1])
       fail($sformatf("pair of host %0d tag %0d: intake status %s in its first half and %s in its second",
                      ev.txn.host, ev.txn.req.tag, intake[0].name(), intake[1].name()));
@@ -1222,6 +1251,7 @@ class lam_scoreboard;
   function void pair_reset();
     foreach (first_open[h]) first_open[h] = null;
     held.delete();
+    block_pairs.delete();
     foreach (held_flushes[s]) held_flushes[s].delete();
     probe_open.delete();
     foreach (entry_user[e]) begin

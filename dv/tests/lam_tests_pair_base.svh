@@ -347,8 +347,9 @@ class pair_ops_test extends lam_pair_test;
     // not applied
     case (op)
       OP_READ: begin
+        int unsigned high = POOL_ADDR_W + $urandom_range(3);
         pair = random_of(op, etype, fresh_line(0));
-        for (int h = 0; h < NUM_SLICES; h++) pair.half[h].addr[POOL_ADDR_W+$urandom_range(3)] = 1'b1;
+        for (int h = 0; h < NUM_SLICES; h++) pair.half[h].addr[high] = 1'b1;
         run_pair(pair, ST_DECODE_ERR, ST_DECODE_ERR, 0, {name, " with a decode error"});
 
         block = loaded_block(data);
@@ -849,6 +850,26 @@ class pair_checker_test extends lam_test;
     respond(5, second, ST_RETRY);
     expect_failures("SWAP pair with a retry", 0);
 
+    // a half that voted yes and withdrew shows only in its TR_OP
+    for (int wrong = 0; wrong < 2; wrong++) begin
+      fresh();
+      first = message(OP_FETCH_ADD, 0);
+      second = message(OP_FETCH_ADD, 1);
+      accept(5, first);
+      accept(5, second, 1'b1);
+      advance();
+      record(5, first, TR_PROBE, ST_OK);
+      record(5, second, TR_PROBE, ST_OK);
+      advance();
+      record(5, first, TR_OP, ST_RETRY);
+      record(5, second, TR_OP, wrong ? ST_OK : ST_RETRY, wrong, 1'b0);
+      advance();
+      respond(5, first, ST_RETRY);
+      respond(5, second, wrong ? ST_OK : ST_RETRY, wrong, wrong ? element(1) : '0);
+      expect_failures(wrong ? "withdrawal with the other half applied" : "withdrawal of a half that voted yes",
+                      wrong ? 3 : 0);
+    end
+
     // a first half closed by a READ without pair
     for (int wrong = 0; wrong < 2; wrong++) begin
       lam_status_e status = wrong ? ST_OK : ST_REQUEST_ERR;
@@ -978,6 +999,29 @@ class pair_checker_test extends lam_test;
     respond(2, other, ST_OK, 1'b1, line_data(0));
     respond(2, later, ST_OK, 1'b1, line_data(1));
     expect_failures("pair entry taken while in use", 1);
+
+    // two pairs on one block recorded in opposite orders, which also leaves
+    // the replay of both lines held for good
+    fresh();
+    first = message(OP_READ, 0);
+    second = message(OP_READ, 1);
+    other = message(OP_READ, 0);
+    later = message(OP_READ, 1);
+    accept(1, first);
+    accept(1, second, 1'b1);
+    accept(2, other);
+    accept(2, later, 1'b1);
+    advance();
+    record(1, first, TR_OP, ST_OK, 1'b1, 1'b0, 1'b1, 3);
+    record(2, later, TR_OP, ST_OK, 1'b1, 1'b0, 1'b1, 4);
+    record(2, other, TR_OP, ST_OK, 1'b1, 1'b0, 1'b1, 4);
+    record(1, second, TR_OP, ST_OK, 1'b1, 1'b0, 1'b1, 3);
+    advance();
+    respond(1, first, ST_OK, 1'b1, line_data(0));
+    respond(1, second, ST_OK, 1'b1, line_data(1));
+    respond(2, other, ST_OK, 1'b1, line_data(0));
+    respond(2, later, ST_OK, 1'b1, line_data(1));
+    expect_failures("pairs on one block in opposite orders", 8);
 
     // a WRITE half without its probe, a READ half with one
     fresh();
