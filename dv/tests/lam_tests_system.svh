@@ -249,6 +249,7 @@ class registers_test extends lam_test;
     expect_unmapped(16'h0028);
     expect_unmapped(16'h01A0);
     expect_unmapped(16'h0268);
+    expect_unmapped(16'h02E8);
     expect_unmapped(16'h02FC);
     expect_unmapped(16'h7FFC);
 
