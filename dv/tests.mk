@@ -120,9 +120,9 @@ DV_BUILD_TESTS_no_combine := smoke random_mix posted_ops issue_distance_fp reset
 DV_BUILD_TESTS_no_half := smoke random_mix posted_ops issue_distance_fp reset_traffic registers target_accuracy
 DV_BUILD_TESTS_no_ecc := smoke ecc_single_bit ecc_double_bit registers
 DV_BUILD_TESTS_no_cas128 := smoke random_mix fetching_ops reset_traffic registers
+DV_BUILD_TESTS_no_cas128 += pair_ops
 DV_BUILD_TESTS_no_bi := smoke random_mix request_errors reset_traffic registers target_read_s_hit bi_random \
   bi_registers_off
-DV_BUILD_TESTS_no_cas128 += pair_ops
 
 DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128 no_bi
 DV_BUILDS = $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),$(BUILD))
