@@ -866,6 +866,7 @@ class lam_scoreboard;
   // a line of its slice is held, so that it follows its walk writebacks.
   lam_txn first_open[NUM_HOSTS];  // a first half whose next message has not come
   lam_event held[line_t][$];
+  longint unsigned held_since[line_t];
   lam_event held_flushes[NUM_SLICES][$];
   lam_txn probe_open[line_t];  // a half between its TR_PROBE and TR_OP records
   lam_txn entry_user[PAIR_ENTRIES];  // a half of the pair that uses the entry
@@ -1073,6 +1074,7 @@ class lam_scoreboard;
       ev.txn.op_event = ev;
       if (other.op_event == null) begin
         held[ev.rec.line] = none;
+        held_since[ev.rec.line] = ev.cycle;
         return;
       end
       ev.pair_step = 1'b1;
@@ -1088,6 +1090,7 @@ class lam_scoreboard;
     lam_event flushes[$];
     int slice = slice_of(line);
     held.delete(line);
+    held_since.delete(line);
     foreach (waiting[i]) route(waiting[i]);
     if (held_in_slice(slice)) return;
     flushes = held_flushes[slice];
@@ -1251,6 +1254,7 @@ class lam_scoreboard;
   function void pair_reset();
     foreach (first_open[h]) first_open[h] = null;
     held.delete();
+    held_since.delete();
     block_pairs.delete();
     foreach (held_flushes[s]) held_flushes[s].delete();
     probe_open.delete();
@@ -2002,6 +2006,11 @@ class lam_scoreboard;
                  txn.req.tag, txn.req.op.name(), txn.req.addr, txn.accept_cycle);
         break;
       end
+    end
+    foreach (held_since[line]) begin
+      if (cycle - held_since[line] > WATCHDOG_CYCLES)
+        $fatal(1, "[%0d] watchdog: replay of line 0x%0h held since %0d at a pair half's TR_OP, its partner's TR_OP has not come",
+               cycle, line, held_since[line]);
     end
     if (replay.size() > 0 && cycle - replay[0].cycle > WATCHDOG_CYCLES)
       $fatal(1, "[%0d] watchdog: %s record of line 0x%0h from %0d still waits for its write response", cycle,
