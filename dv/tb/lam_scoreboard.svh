@@ -866,13 +866,16 @@ class lam_scoreboard;
   // a line of its slice is held, so that it follows its walk writebacks.
   lam_txn first_open[NUM_HOSTS];  // a first half whose next message has not come
   lam_event held[line_t][$];
+  longint unsigned held_since[line_t];
   lam_event held_flushes[NUM_SLICES][$];
   lam_txn probe_open[line_t];  // a half between its TR_PROBE and TR_OP records
   lam_txn entry_user[PAIR_ENTRIES];  // a half of the pair that uses the entry
   int unsigned entry_ops[PAIR_ENTRIES];  // TR_OP records of that pair so far
+  lam_txn block_pairs[line_t][NUM_SLICES][$];  // first halves by TR_OP, until both slices have shown them
   lam_torn_check torn;
   longint unsigned pair_steps;
   longint unsigned pairs_applied;
+  longint unsigned withdrawals_taken;  // halves that voted yes and answer ST_RETRY
   longint unsigned probe_records;
   longint unsigned port_errors;
   longint unsigned pair_applied_records[NUM_SLICES];  // TR_OP records of halves, as counters 23 to 25 count them
@@ -949,7 +952,8 @@ class lam_scoreboard;
 
   // At a TR_OP record, as it comes
   function void pair_record(int slice, lam_trace_t rec, lam_txn txn);
-    if (probe_open.exists(rec.line) && probe_open[rec.line] != txn)
+    // An intake error takes no lock, so its record may come at any time.
+    if (probe_open.exists(rec.line) && probe_open[rec.line] != txn && !status_is_error(rec.status))
       fail($sformatf("trace %0d: TR_OP of host %0d tag %0d on line 0x%0h between the TR_PROBE and TR_OP of host %0d tag %0d",
                      slice, rec.host, rec.tag, rec.line, probe_open[rec.line].host, probe_open[rec.line].req.tag));
     if (txn.partner == null) begin
@@ -976,6 +980,22 @@ class lam_scoreboard;
       fail($sformatf("trace %0d: the half of host %0d tag %0d has a TR_PROBE and the intake error %s", slice,
                      rec.host, rec.tag, rec.status.name()));
     if (txn.req.op == OP_WRITE) torn.write_record(slice, rec, txn);
+    block_order(slice, rec, txn);
+  endfunction
+
+  // Two pairs on one block have their TR_OP records in the same order in
+  // both slices.
+  function void block_order(int slice, lam_trace_t rec, lam_txn txn);
+    line_t block = {rec.line[LINE_ADDR_W-1:1], 1'b0};
+    block_pairs[block][slice].push_back(txn.req.addr[SLICE_BIT] ? txn.partner : txn);
+    while (block_pairs[block][0].size() > 0 && block_pairs[block][1].size() > 0) begin
+      lam_txn first = block_pairs[block][0].pop_front();
+      lam_txn other = block_pairs[block][1].pop_front();
+      if (first != other)
+        fail($sformatf("block 0x%0h: the pairs of host %0d tag %0d and host %0d tag %0d have their TR_OP records in opposite orders in the two slices",
+                       block, first.host, first.req.tag, other.host, other.req.tag));
+    end
+    if (block_pairs[block][0].size() == 0 && block_pairs[block][1].size() == 0) block_pairs.delete(block);
   endfunction
 
   // A TR_PROBE is matched to the half of its host, tag and line, and takes
@@ -1054,6 +1074,7 @@ class lam_scoreboard;
       ev.txn.op_event = ev;
       if (other.op_event == null) begin
         held[ev.rec.line] = none;
+        held_since[ev.rec.line] = ev.cycle;
         return;
       end
       ev.pair_step = 1'b1;
@@ -1069,6 +1090,7 @@ class lam_scoreboard;
     lam_event flushes[$];
     int slice = slice_of(line);
     held.delete(line);
+    held_since.delete(line);
     foreach (waiting[i]) route(waiting[i]);
     if (held_in_slice(slice)) return;
     flushes = held_flushes[slice];
@@ -1119,6 +1141,16 @@ class lam_scoreboard;
       if (intake[h] != ST_OK) votes[h] = VOTE_INTAKE;
       else if (txn.req.op == OP_READ || !txn.probed) votes[h] = VOTE_YES;
       else votes[h] = txn.vote;
+    end
+    // A half that voted yes may withdraw before the decision, which leaves
+    // no record of its own. Its TR_OP then shows ST_RETRY, and the replay
+    // takes the withdrawal from there.
+    for (int h = 0; h < NUM_SLICES; h++) begin
+      if (votes[h] == VOTE_YES && events[h].txn.probed && events[h].rec.status == ST_RETRY
+          && !events[h].rec.applied) begin
+        votes[h] = VOTE_RETRY;
+        withdrawals_taken++;
+      end
     end
     if (intake[0] != intake[1])
       fail($sformatf("pair of host %0d tag %0d: intake status %s in its first half and %s in its second",
@@ -1222,6 +1254,8 @@ class lam_scoreboard;
   function void pair_reset();
     foreach (first_open[h]) first_open[h] = null;
     held.delete();
+    held_since.delete();
+    block_pairs.delete();
     foreach (held_flushes[s]) held_flushes[s].delete();
     probe_open.delete();
     foreach (entry_user[e]) begin
@@ -1972,6 +2006,11 @@ class lam_scoreboard;
                  txn.req.tag, txn.req.op.name(), txn.req.addr, txn.accept_cycle);
         break;
       end
+    end
+    foreach (held_since[line]) begin
+      if (cycle - held_since[line] > WATCHDOG_CYCLES)
+        $fatal(1, "[%0d] watchdog: replay of line 0x%0h held since %0d at a pair half's TR_OP, its partner's TR_OP has not come",
+               cycle, line, held_since[line]);
     end
     if (replay.size() > 0 && cycle - replay[0].cycle > WATCHDOG_CYCLES)
       $fatal(1, "[%0d] watchdog: %s record of line 0x%0h from %0d still waits for its write response", cycle,
