@@ -693,6 +693,7 @@ class lam_pair_ecc_base extends lam_pair_review_base;
     line_t cached = half_line(block, parked);
     line_t missing = half_line(block, 1 - parked);
     int unsigned probes = records_of(cached, TR_PROBE);
+    int unsigned reads = count_of(missing, "r");
     int unsigned waited = 0;
     cache('{cached});
     if (before_probe.size() > 0) begin
@@ -702,7 +703,7 @@ class lam_pair_ecc_base extends lam_pair_review_base;
     env.mem.read_latency_lines[missing] = SlowFill;
     probe = issue_pair(0, pair);
     while (records_of(cached, TR_PROBE) == probes && waited++ < SlowFill) step();
-    check(records_of(cached, TR_PROBE) > probes && count_of(missing, "r") == 0,
+    check(records_of(cached, TR_PROBE) > probes && count_of(missing, "r") == reads,
           $sformatf("block 0x%0h: half %0d did not probe before its partner's fill", block, parked));
     if (while_parked.size() > 0) begin
       flip(cached, 2, while_parked);
@@ -710,6 +711,14 @@ class lam_pair_ecc_base extends lam_pair_review_base;
     end
     wait_pair(probe);
     env.mem.read_latency_lines.delete(missing);
+  endtask
+
+  // A FLUSH writes a poisoned line back with its poison, so that memory
+  // agrees with the model at the end.
+  task automatic flush_block(line_t block);
+    lam_probe flush = issue(2, flush_req(block, 2 * LINE_BYTES));
+    wait_done(flush);
+    wait_quiet();
   endtask
 endclass
 
@@ -767,6 +776,7 @@ class pair_ecc_parked_test extends lam_pair_ecc_base;
         check(reader.half[parked].rsp.poison == env.sb.ecc, $sformatf("block 0x%0h: line %0d poison %b after the pair",
                                                                       block, parked, reader.half[parked].rsp.poison));
       end
+      flush_block(block);
 
       // a double-bit error found by the probe is a no vote
       block = fresh_block();
@@ -779,6 +789,7 @@ class pair_ecc_parked_test extends lam_pair_ecc_base;
               $sformatf("%s: poisoned probe answered poison %b match %b %b", pair_name(probe),
                         probe.half[parked].rsp.poison, probe.half[0].rsp.match, probe.half[1].rsp.match));
       end
+      flush_block(block);
     end
     check_pair_counts("pair_ecc_parked");
   endtask
@@ -819,6 +830,7 @@ class pair_q5_ecc_parked_test extends lam_pair_ecc_base;
       check(reader.half[parked].rsp.poison == env.sb.ecc && !reader.half[1-parked].rsp.poison,
             $sformatf("block 0x%0h: READ pair sees poison %b and %b", block, reader.half[0].rsp.poison,
                       reader.half[1].rsp.poison));
+      flush_block(block);
     end
     check_pair_counts("pair_q5_ecc_parked");
   endtask
