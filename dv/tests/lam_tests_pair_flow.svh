@@ -45,6 +45,17 @@ class lam_pair_flow_base extends lam_pair_test;
     wait (finished == $countones(hosts));
   endtask
 
+  // A pair sent again while it is answered ST_RETRY, which a pair that
+  // meets other requests in its cache set may be.
+  task automatic apply_pair(int unsigned host, lam_pair_req_t pair, int unsigned attempts = 20);
+    for (int i = 0; i < attempts; i++) begin
+      lam_pair_probe probe = issue_pair(host, pair);
+      wait_pair(probe);
+      if (probe.half[0].rsp.status != ST_RETRY) return;
+    end
+    check(1'b0, $sformatf("pair on block 0x%0h answered ST_RETRY %0d times", line_of(pair.half[0].addr), attempts));
+  endtask
+
   // BLOCKS AND ELEMENTS
   // A block is named by its line in slice 0.
   function line_t fresh_block(int set = -1);
@@ -758,7 +769,7 @@ class pair_random_errors_test extends lam_pair_random_base;
 
     // the version in data[63:0] of both lines is written first, so that a
     // line read from memory holds one too
-    foreach (blocks[b]) void'(issue_pair(b % NUM_HOSTS, pair_write(blocks[b], '0, '0)));
+    foreach (blocks[b]) apply_pair(b % NUM_HOSTS, pair_write(blocks[b], '0, '0));
     wait_quiet();
     backpressure(900, 900);
     env.mem.read_err_permille = 60;
