@@ -103,7 +103,22 @@ DV_TESTS := \
   bi_lock_reserve_after_refusal bi_lock_change_behind_evict bi_lock_recall_end bi_lock_unpin_backlog \
   bi_lock_mark_cleared \
   bi_mark_presented bi_mark_other_slice
+DV_TESTS += pair_data
+DV_TESTS += pair_ops pair_port_checks pair_reset pair_checker
+DV_TESTS += pair_slice
 DV_RANDOM_START := random_mix reset_traffic
+
+# Two-line operations, on builds with LAM_PAIR. On a build without it each
+# of these checks only that its pairs are refused.
+DV_PAIR_TESTS := \
+  pair_order pair_fairness pair_latency pair_throughput pair_dcas_one_block \
+  pair_random pair_random_errors pair_reset_traffic \
+  pair_way_wait pair_way_wait_two_blocks pair_extent_update pair_request_errors pair_write_slverr \
+  pair_ecc_parked pair_set_hold_withdraw \
+  pair_q1_crossed_ways pair_q2_extent_lag pair_q3_intake_error pair_q4_crossed_holds pair_q5_ecc_parked \
+  pair_q6_read_race \
+  target_hit_latency_pairs target_hot_line_pairs target_stream_pairs
+DV_TESTS += $(DV_PAIR_TESTS)
 
 # With BUILD=all the default build runs every test but the early-answer
 # ones, and the random starts. The minimal build runs the tests that the
@@ -119,9 +134,13 @@ DV_BUILD_TESTS_no_combine := smoke random_mix posted_ops issue_distance_fp reset
 DV_BUILD_TESTS_no_half := smoke random_mix posted_ops issue_distance_fp reset_traffic registers target_accuracy
 DV_BUILD_TESTS_no_ecc := smoke ecc_single_bit ecc_double_bit registers
 DV_BUILD_TESTS_no_cas128 := smoke random_mix fetching_ops reset_traffic registers
+DV_BUILD_TESTS_no_cas128 += pair_ops
 DV_BUILD_TESTS_no_bi := smoke random_mix request_errors reset_traffic registers target_read_s_hit bi_random \
   bi_registers_off
 DV_BUILD_TESTS_no_pair := smoke random_mix request_errors reset_traffic registers
+DV_BUILD_TESTS_no_ecc += pair_ecc_parked pair_q5_ecc_parked
+DV_BUILD_TESTS_no_cas128 += pair_request_errors pair_random
+DV_BUILD_TESTS_no_bi += pair_random
 
 DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128 no_bi no_pair
 DV_BUILDS = $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),$(BUILD))
@@ -142,13 +161,15 @@ DV_RUNS = $(DV_OUT)/$(firstword $(DV_BUILDS))/model_fp.result $(DV_UNIT_RESULTS)
   $(foreach b,$(DV_BUILDS),$(patsubst %,$(DV_OUT)/$(b)/%.result,$(call DV_BUILD_TESTS,$(b)) $(call DV_BUILD_STARTS,$(b))))
 
 # UNIT TESTBENCHES
-# The snoop filter's and the BI tracker's own testbenches do not depend on a
-# build option. They run once, with the default build's runs, whether alone
-# or under BUILD=all, and each counts as one run.
+# The snoop filter's, the BI tracker's and the data pipeline's own
+# testbenches do not depend on a build option. They run once, with the
+# default build's runs, whether alone or under BUILD=all, and each counts as
+# one run.
 include dv/sfilt/sfilt.mk
 include dv/bitrk/bitrk.mk
 include dv/hport/hport.mk
-DV_UNITS := sfilt_unit bitrk_unit hport_pair_unit
+include dv/pipe/pipe.mk
+DV_UNITS := sfilt_unit bitrk_unit hport_pair_unit pipe_unit
 DV_UNIT_RESULTS = $(if $(filter default,$(DV_BUILDS)),$(patsubst %,$(DV_OUT)/default/%.result,$(DV_UNITS)))
 
 .PHONY: dv-test dv-runs
@@ -210,6 +231,14 @@ $(DV_OUT)/%/sfilt_unit.result:
 	@begin=$$(date +%s); \
 	if timeout $(DV_TIMEOUT) $(MAKE) --no-print-directory sfilt-test SEED=$(SEED) SFILT_OUT=$(dir $@)sfilt \
 	     > $(dir $@)sfilt_unit.log 2>&1; then \
+	  echo "PASS $$(($$(date +%s) - begin))" > $@; else echo "FAIL $$(($$(date +%s) - begin))" > $@; fi
+
+# The data pipeline testbench, directed and without a seed.
+$(DV_OUT)/%/pipe_unit.result:
+	@mkdir -p $(dir $@)
+	@begin=$$(date +%s); \
+	if timeout $(DV_TIMEOUT) $(MAKE) --no-print-directory pipe-test PIPE_OUT=$(dir $@)pipe \
+	     > $(dir $@)pipe_unit.log 2>&1; then \
 	  echo "PASS $$(($$(date +%s) - begin))" > $@; else echo "FAIL $$(($$(date +%s) - begin))" > $@; fi
 
 # The tracker testbench at the seed of the run and the two after it.
