@@ -227,6 +227,13 @@ class lam_pair_test extends lam_spec_test;
                     {$urandom, $urandom, $urandom, $urandom}, {$urandom, $urandom, $urandom, $urandom});
   endfunction
 
+  virtual function void report();
+    super.report();
+    $display("pairs: %0d replayed, %0d applied, %0d TR_PROBE records, %0d withdrawals, %0d messages failed the port checks",
+             env.sb.pair_steps, env.sb.pairs_applied, env.sb.probe_records, env.sb.withdrawals_taken,
+             env.sb.port_errors);
+  endfunction
+
   // PAIR COUNTERS
   // Once the engine is idle, counters 22 to 25 of each slice against the
   // TR_OP records of halves since the scoreboard's counts were cleared.
@@ -332,9 +339,14 @@ class pair_ops_test extends lam_pair_test;
     if (op == OP_CAS) pair = with_compare(pair, element_of(data[0], pair.half[0]), element_of(data[1], pair.half[1]));
     run_pair(pair, ST_OK, ST_OK, 1, {name, " applied, both lines missing"});
     if (op == OP_CAS) begin
-      logic [127:0] stored[NUM_SLICES] = '{swap_of(pair.half[0]), swap_of(pair.half[1])};
-      pair = random_of(op, etype, block);
-      pair = with_compare(pair, stored[0], stored[1]);
+      // the same elements again, which now hold the values just swapped in
+      lam_pair_req_t again = random_of(op, etype, block);
+      for (int h = 0; h < NUM_SLICES; h++) begin
+        again.half[h].addr = pair.half[h].addr;
+        again.half[h].data = random_data();
+        again.half[h].data[8*(pair.half[h].addr[LINE_OFFSET_W-1:0]^32)+:128] = random_data();
+      end
+      pair = with_compare(again, swap_of(pair.half[0]), swap_of(pair.half[1]));
     end else if (op == OP_WRITE) begin
       pair = pair_write(block, random_data(), random_data(), random_mask(), random_mask(), 1'b0, 1'b1);
       pair.half[0].etype = etype;
@@ -368,8 +380,11 @@ class pair_ops_test extends lam_pair_test;
         run_pair(pair, ST_DECODE_ERR, ST_DECODE_ERR, 0, {name, " with a decode error"});
       end
       default: begin
+        // the other half's CAS compare holds, so that it votes yes
         block = loaded_block(data, bad == 0, bad == 1);
-        run_pair(random_of(op, etype, block), bad ? ST_NOT_APPLIED : ST_OK, bad ? ST_OK : ST_NOT_APPLIED, 0,
+        pair = random_of(op, etype, block);
+        if (op == OP_CAS) pair = with_compare(pair, element_of(data[0], pair.half[0]), element_of(data[1], pair.half[1]));
+        run_pair(pair, bad ? ST_NOT_APPLIED : ST_OK, bad ? ST_OK : ST_NOT_APPLIED, 0,
                  $sformatf("%s, line of half %0d poisoned", name, bad));
       end
     endcase
@@ -586,6 +601,7 @@ endclass
 // single requests run as before.
 class pair_reset_test extends lam_pair_test;
   line_t blocks[$];
+  bit opened;
 
   function void traffic(int unsigned per_host, int unsigned hosts = NUM_HOSTS);
     for (int h = 0; h < hosts; h++) begin
@@ -612,11 +628,17 @@ class pair_reset_test extends lam_pair_test;
       monitor.reset();
 
       foreach (env.hosts[h]) after[h] = issue_pair(h, pair_req(OP_FETCH_ADD, ET_U64, blocks[h], h, 7 - h));
+      // The monitor runs in a process of this task too, so the extent
+      // write is waited for by a flag rather than by wait fork.
+      opened = 1'b0;
       fork
-        env.set_extent(0, 8'hFF, 1'b1);
+        begin
+          env.set_extent(0, 8'hFF, 1'b1);
+          opened = 1'b1;
+        end
       join_none
       env.wait_ready();
-      wait fork;
+      wait (opened);
       foreach (after[h]) begin
         wait_pair(after[h]);
         expect_build(after[h], ST_OK, ST_OK, 1, $sformatf("first pair of host %0d after reset %0d", h, round));
