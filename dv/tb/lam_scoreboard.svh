@@ -104,6 +104,7 @@ class lam_event;
   lam_extent_t value;
   logic [NUM_HOSTS-1:0] hosts;  // EV_MARK, EV_UNMARK
   bit pair_step;  // the TR_OP that completes a pair, played with its partner's
+  bit pair_alone;  // a pair half's TR_OP played on its own, see route()
 endclass
 
 // The BI channels and the APB requester as seen at one edge.
@@ -688,6 +689,10 @@ class lam_scoreboard;
           play_pair(ev);
           return;
         end
+        if (ev.pair_alone) begin
+          play_alone(ev);
+          return;
+        end
         if (ev.txn.port_err) begin
           play_port_error(ev);
           return;
@@ -864,10 +869,12 @@ class lam_scoreboard;
   // replay of a line stops at a half's TR_OP until its partner's TR_OP has
   // come. The records behind it wait in held, and a FLUSH half waits while
   // a line of its slice is held, so that it follows its walk writebacks.
+  // FLUSH halves keep their order among themselves, since the model pairs
+  // the halves of each host's FLUSH as they come.
   lam_txn first_open[NUM_HOSTS];  // a first half whose next message has not come
   lam_event held[line_t][$];
   longint unsigned held_since[line_t];
-  lam_event held_flushes[NUM_SLICES][$];
+  lam_event held_flushes[$];
   lam_txn probe_open[line_t];  // a half between its TR_PROBE and TR_OP records
   lam_txn entry_user[PAIR_ENTRIES];  // a half of the pair that uses the entry
   int unsigned entry_ops[PAIR_ENTRIES];  // TR_OP records of that pair so far
@@ -876,6 +883,7 @@ class lam_scoreboard;
   longint unsigned pair_steps;
   longint unsigned pairs_applied;
   longint unsigned withdrawals_taken;  // halves that voted yes and answer ST_RETRY
+  longint unsigned intake_halves;  // halves of admitted pairs replayed alone
   longint unsigned probe_records;
   longint unsigned port_errors;
   longint unsigned pair_applied_records[NUM_SLICES];  // TR_OP records of halves, as counters 23 to 25 count them
@@ -984,9 +992,10 @@ class lam_scoreboard;
   endfunction
 
   // Two pairs on one block have their TR_OP records in the same order in
-  // both slices.
+  // both slices. Intake errors take no lock and are left out.
   function void block_order(int slice, lam_trace_t rec, lam_txn txn);
     line_t block = {rec.line[LINE_ADDR_W-1:1], 1'b0};
+    if (status_is_error(rec.status)) return;
     block_pairs[block][slice].push_back(txn.req.addr[SLICE_BIT] ? txn.partner : txn);
     while (block_pairs[block][0].size() > 0 && block_pairs[block][1].size() > 0) begin
       lam_txn first = block_pairs[block][0].pop_front();
@@ -1050,7 +1059,7 @@ class lam_scoreboard;
   function int unsigned held_events();
     int unsigned count = 0;
     foreach (held[line]) count += held[line].size();
-    foreach (held_flushes[s]) count += held_flushes[s].size();
+    count += held_flushes.size();
     return count;
   endfunction
 
@@ -1061,7 +1070,7 @@ class lam_scoreboard;
       return;
     end
     if (ev.rec.kind == TR_FLUSH) begin
-      if (held_in_slice(ev.slice)) held_flushes[ev.slice].push_back(ev);
+      if (held_flushes.size() > 0 || held_in_slice(ev.slice)) held_flushes.push_back(ev);
       else replay.push_back(ev);
       return;
     end
@@ -1072,6 +1081,19 @@ class lam_scoreboard;
     if (ev.rec.kind == TR_OP && ev.txn != null && ev.txn.partner != null) begin
       lam_txn other = ev.txn.partner;
       ev.txn.op_event = ev;
+      // A half with an intake error takes no lock, so its record can pass
+      // the records of other pairs on its line. It is replayed alone, and so
+      // is its partner, whose outcome it alone decides.
+      if (status_is_error(ev.rec.status) || (other.op_event != null && other.op_event.pair_alone)) begin
+        ev.pair_alone = 1'b1;
+        replay.push_back(ev);
+        if (other.op_event != null && !other.op_event.pair_alone) begin
+          other.op_event.pair_alone = 1'b1;
+          replay.push_back(other.op_event);
+          release_line(other.op_event.rec.line);
+        end
+        return;
+      end
       if (other.op_event == null) begin
         held[ev.rec.line] = none;
         held_since[ev.rec.line] = ev.cycle;
@@ -1087,15 +1109,10 @@ class lam_scoreboard;
 
   function void release_line(line_t line);
     lam_event waiting[$] = held[line];
-    lam_event flushes[$];
-    int slice = slice_of(line);
     held.delete(line);
     held_since.delete(line);
     foreach (waiting[i]) route(waiting[i]);
-    if (held_in_slice(slice)) return;
-    flushes = held_flushes[slice];
-    held_flushes[slice].delete();
-    foreach (flushes[i]) route(flushes[i]);
+    while (held_flushes.size() > 0 && !held_in_slice(held_flushes[0].slice)) replay.push_back(held_flushes.pop_front());
   endfunction
 
   // REPLAY OF PAIRS
@@ -1124,6 +1141,22 @@ class lam_scoreboard;
     code = lam_model_probe(int'(txn.host), txn.req, int'(ev.rec.miss), mem_err);
     txn.vote = probe_vote(code);
     check_record(ev, mem_err == 1 ? ST_MEM_ERR : ST_OK, 1'((code >> 4) & 1), '0);
+  endfunction
+
+  // A half played alone has an intake error, or its partner has one.
+  function void play_alone(lam_event ev);
+    lam_txn txn = ev.txn;
+    lam_status_e intake = lam_status_e'(lam_model_check(int'(txn.host), txn.req));
+    lam_vote_e own;
+    intake_halves++;
+    if (intake != ST_OK) own = VOTE_INTAKE;
+    else if (txn.req.op == OP_READ || !txn.probed) own = VOTE_YES;
+    else own = txn.vote;
+    if (own == VOTE_YES && txn.probed && ev.rec.status == ST_RETRY && !ev.rec.applied) begin
+      own = VOTE_RETRY;
+      withdrawals_taken++;
+    end
+    play_half(ev, 1'b0, own, VOTE_INTAKE, intake);
   endfunction
 
   function void play_pair(lam_event ev);
@@ -1242,10 +1275,8 @@ class lam_scoreboard;
     foreach (held[line])
       fail($sformatf("line 0x%0h: replay held at a pair half's TR_OP with %0d records behind it, its partner's TR_OP never came",
                      line, held[line].size()));
-    foreach (held_flushes[s]) begin
-      if (held_flushes[s].size() > 0)
-        fail($sformatf("slice %0d: %0d TR_FLUSH records never replayed behind held lines", s, held_flushes[s].size()));
-    end
+    if (held_flushes.size() > 0)
+      fail($sformatf("%0d TR_FLUSH records never replayed behind held lines", held_flushes.size()));
     foreach (probe_open[line])
       fail($sformatf("line 0x%0h: host %0d tag %0d has its TR_PROBE and no TR_OP", line, probe_open[line].host,
                      probe_open[line].req.tag));
@@ -1256,7 +1287,7 @@ class lam_scoreboard;
     held.delete();
     held_since.delete();
     block_pairs.delete();
-    foreach (held_flushes[s]) held_flushes[s].delete();
+    held_flushes.delete();
     probe_open.delete();
     foreach (entry_user[e]) begin
       entry_user[e] = null;

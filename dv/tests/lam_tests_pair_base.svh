@@ -1045,6 +1045,29 @@ class pair_checker_test extends lam_test;
     respond(2, later, ST_OK, 1'b1, line_data(1));
     expect_failures("pairs on one block in opposite orders", 8);
 
+    // intake errors take no lock, so their records may cross
+    fresh();
+    lam_model_set_extent(0, 'hFD, 1);
+    first = message(OP_WRITE, 0);
+    second = message(OP_WRITE, 1);
+    other = message(OP_READ, 0);
+    later = message(OP_READ, 1);
+    accept(1, first);
+    accept(1, second, 1'b1);
+    accept(2, other);
+    accept(2, later, 1'b1);
+    advance();
+    record(1, first, TR_OP, ST_ACCESS_ERR, 1'b0, 1'b0, 1'b1, 3);
+    record(2, later, TR_OP, ST_OK, 1'b1, 1'b0, 1'b1, 4);
+    record(2, other, TR_OP, ST_OK, 1'b1, 1'b0, 1'b1, 4);
+    record(1, second, TR_OP, ST_ACCESS_ERR, 1'b0, 1'b0, 1'b1, 3);
+    advance();
+    respond(1, first, ST_ACCESS_ERR);
+    respond(1, second, ST_ACCESS_ERR);
+    respond(2, other, ST_OK, 1'b1, line_data(0));
+    respond(2, later, ST_OK, 1'b1, line_data(1));
+    expect_failures("pair with access errors crossing another pair", 0);
+
     // a WRITE half without its probe, a READ half with one
     fresh();
     first = message(OP_WRITE, 0);
