@@ -229,9 +229,9 @@ class lam_pair_test extends lam_spec_test;
 
   virtual function void report();
     super.report();
-    $display("pairs: %0d replayed, %0d applied, %0d TR_PROBE records, %0d withdrawals, %0d messages failed the port checks",
-             env.sb.pair_steps, env.sb.pairs_applied, env.sb.probe_records, env.sb.withdrawals_taken,
-             env.sb.port_errors);
+    $display("pairs: %0d replayed, %0d applied, %0d halves replayed alone after an intake error, %0d TR_PROBE records, %0d withdrawals, %0d messages failed the port checks",
+             env.sb.pair_steps, env.sb.pairs_applied, env.sb.intake_halves, env.sb.probe_records,
+             env.sb.withdrawals_taken, env.sb.port_errors);
   endfunction
 
   // PAIR COUNTERS
