@@ -228,6 +228,7 @@ class pair_order_test extends lam_pair_flow_base;
     bit go;
     begin_pair_run(go);
     if (!go) return;
+    foreach (cas_seen[h, b]) cas_seen[h][b] = '0;
     foreach (blocks[b]) begin
       blocks[b] = fresh_block();
       env.sb.torn.watch(blocks[b]);
