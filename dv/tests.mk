@@ -114,7 +114,7 @@ DV_PAIR_TESTS := \
   pair_way_wait pair_way_wait_two_blocks pair_extent_update pair_request_errors pair_write_slverr \
   pair_ecc_parked pair_set_hold_withdraw \
   pair_q1_crossed_ways pair_q2_extent_lag pair_q3_intake_error pair_q4_crossed_holds pair_q5_ecc_parked \
-  pair_q6_read_race \
+  pair_q6_read_race pair_q7_late_probe \
   target_hit_latency_pairs target_hot_line_pairs target_stream_pairs
 DV_TESTS += $(DV_PAIR_TESTS)
 

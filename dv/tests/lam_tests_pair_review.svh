@@ -552,32 +552,44 @@ class pair_request_errors_test extends lam_pair_error_base;
   endtask
 endclass
 
-// Q3. A CAS pair with an intake error on one half, on the other, and on
-// both, then a CAS pair sent while an extent update turns atomics off, at
-// cycles swept over the update. Both messages are answered with one status,
-// neither line changes, and the tag is free again.
+// Q3. A CAS pair on a block of an extent whose atomics an APB write turns
+// off, the write's setup cycle swept over the pair's admission. Both
+// messages get one status. A pair held by the update ends at intake with
+// the access error in both halves, with no TR_PROBE record and no change to
+// either line. The tag is free afterwards. The same is then done with a
+// request error on the first half, the second and both, which the port
+// answers before any slice sees the pair.
 class pair_q3_intake_error_test extends lam_pair_error_base;
+  function int unsigned probes_of(lam_pair_probe probe);
+    int unsigned count = 0;
+    for (int h = 0; h < NUM_SLICES; h++) begin
+      lam_line_history history = monitor.line(line_of(probe.half[h].req.addr));
+      foreach (history.records[i])
+        count += history.records[i].kind == TR_PROBE && history.records[i].host == HOST_W'(probe.host)
+                 && history.records[i].tag == probe.half[0].req.tag && history.record_cycles[i] >= probe.half[0].accept_cycle;
+    end
+    return count;
+  endfunction
+
   virtual task run();
     bit go;
     line_t block;
+    int unsigned refused_count = 0;
     begin_pair_run(go);
     if (!go) return;
-    block = fresh_block();
-    cache('{half_line(block, 0), half_line(block, 1)});
-    refused(0, pair_fault(cached_cas(block), PAIR_MISALIGNED_FIRST), ST_REQUEST_ERR, 0, "error on half 0");
-    refused(1, pair_fault(cached_cas(block), PAIR_POISON_SECOND), ST_REQUEST_ERR, 0, "error on half 1");
-    refused(2, pair_fault(pair_fault(cached_cas(block), PAIR_POISON_FIRST), PAIR_MISALIGNED_SECOND), ST_REQUEST_ERR,
-            0, "errors on both halves");
 
-    for (int offset = 0; offset < 12; offset++) begin
+    for (int offset = 0; offset < 16; offset++) begin
       line_t other = make_line(0, 6, next_index++, 1);
       lam_pair_probe probe;
       lam_probe reader;
       longint unsigned issue_cycle;
       logic [APB_DATA_W-1:0] unused;
+      logic [63:0] earlier[NUM_SLICES];
+      logic [63:0] later[NUM_SLICES];
       lam_extent_t value;
       env.set_extent(1, 8'hFF, 1'b1);
       cache('{half_line(other, 0), half_line(other, 1)});
+      learn(other, earlier);
       issue_cycle = now();
       probe = issue_pair(3, cached_cas(other), 4);
       value.host_mask = 8'hFF;
@@ -590,8 +602,25 @@ class pair_q3_intake_error_test extends lam_pair_error_base;
       reader = issue_tagged(3, read_req(half_line(other, 0)), probe.half[0].req.tag);
       wait_done(reader);
       wait_quiet();
+      if (probe.half[0].rsp.status == ST_ACCESS_ERR) begin
+        refused_count++;
+        expect_pair(probe, ST_ACCESS_ERR, ST_ACCESS_ERR, 0, $sformatf("update at offset %0d", offset));
+        check(probes_of(probe) == 0, $sformatf("%s: %0d TR_PROBE records of halves with intake errors",
+                                               pair_name(probe), probes_of(probe)));
+        learn(other, later);
+        check(later == earlier, $sformatf("%s: the block changed", pair_name(probe)));
+      end
     end
+    $display("pair_q3_intake_error: %0d of 16 pairs ended at intake with the access error", refused_count);
+    check(refused_count > 0 && refused_count < 16, "the sweep did not put the update on both sides of admission");
+
     env.set_extent(1, 8'hFF, 1'b1);
+    block = fresh_block();
+    cache('{half_line(block, 0), half_line(block, 1)});
+    refused(0, pair_fault(cached_cas(block), PAIR_MISALIGNED_FIRST), ST_REQUEST_ERR, 0, "error on half 0");
+    refused(1, pair_fault(cached_cas(block), PAIR_POISON_SECOND), ST_REQUEST_ERR, 0, "error on half 1");
+    refused(2, pair_fault(pair_fault(cached_cas(block), PAIR_POISON_FIRST), PAIR_MISALIGNED_SECOND), ST_REQUEST_ERR,
+            0, "errors on both halves");
     check_pair_counts("pair_q3_intake_error");
   endtask
 endclass
@@ -795,10 +824,11 @@ class pair_ecc_parked_test extends lam_pair_ecc_base;
   endtask
 endclass
 
-// Q5. Fetching pairs of several kinds whose cached half probes, votes yes
-// and parks, and then gets a double-bit error while its partner's fill is
-// held. The pair is applied in both slices, and the poisoned line stays
-// poisoned and is answered with poison.
+// Q5. CAS, fetching and partly masked WRITE pairs whose cached half probes,
+// votes yes and parks, and then gets a double-bit error while its partner's
+// fill is held. The pair is applied in both slices, the poisoned line stays
+// poisoned, and a fetching half is answered with poison, a WRITE half
+// without.
 class pair_q5_ecc_parked_test extends lam_pair_ecc_base;
   virtual task run();
     bit go;
@@ -806,7 +836,7 @@ class pair_q5_ecc_parked_test extends lam_pair_ecc_base;
     if (!go) return;
     ecc_setup();
     if (!env.sb.ecc) $display("LAM_ECC is off: no bits are flipped");
-    for (int kind = 0; kind < 8; kind++) begin
+    for (int kind = 0; kind < 10; kind++) begin
       int unsigned parked = kind % 2;
       line_t block = fresh_block();
       logic [63:0] values[NUM_SLICES];
@@ -818,11 +848,12 @@ class pair_q5_ecc_parked_test extends lam_pair_ecc_base;
         0: pair = matching_cas(block, values);
         1: pair = pair_req(OP_FETCH_ADD, ET_U64, block, 3, 6, 5, 9);
         2: pair = pair_req(OP_SWAP, ET_F64, block, 4, 4, 64'h4000_0000_0000_0000, 64'h4008_0000_0000_0000);
-        default: pair = pair_req(OP_FETCH_MAX, ET_S32, block, 7, 12, 100, 200);
+        3: pair = pair_req(OP_FETCH_MAX, ET_S32, block, 7, 12, 100, 200);
+        default: pair = pair_write(block, random_data(), random_data(), 64'h00FF_00FF_00FF_00FF, 64'hF0F0_0000_0000_F0F0);
       endcase
       parked_case(block, parked, pair, '{}, '{0, 40}, probe);
       expect_pair(probe, ST_OK, ST_OK, 1, "double-bit error while parked");
-      check(probe.half[parked].rsp.poison == env.sb.ecc && !probe.half[1-parked].rsp.poison,
+      check(probe.half[parked].rsp.poison == (env.sb.ecc && pair.half[0].op != OP_WRITE) && !probe.half[1-parked].rsp.poison,
             $sformatf("%s: poison %b and %b", pair_name(probe), probe.half[0].rsp.poison, probe.half[1].rsp.poison));
       reader = issue_pair(1, pair_read(block));
       wait_pair(reader);
@@ -969,6 +1000,8 @@ endclass
 // Q6. A READ pair to block A at every offset from -4 to 19 cycles against a
 // WRITE or CAS pair of another host that writes a new version into both
 // lines, with single FETCH_ADDs and READs of A0 and A1 from two more hosts.
+// In a third round one line of A is evicted first and a single miss on it
+// goes ahead, so that the READ half of that slice waits behind the fill.
 // The READ pair returns the version from before the pair or the one after
 // it, the same in both lines.
 class pair_q6_read_race_test extends lam_pair_review_base;
@@ -987,13 +1020,22 @@ class pair_q6_read_race_test extends lam_pair_review_base;
       lam_pair_probe probe = issue_pair(0, pair_write(a, '0, '0));
       wait_pair(probe);
     end
-    for (int round = 0; round < 2; round++) begin
-      for (int offset = -4; offset < 20; offset++) begin
+    for (int round = 0; round < 3; round++) begin
+      for (int offset = -4; offset < (round == 2 ? 8 : 20); offset++) begin
         logic [63:0] next = version + 1;
         lam_pair_probe writer;
         lam_pair_probe reader;
         lam_pair_req_t change;
-        if (round == 0) begin
+        line_t delayed = half_line(a, (offset + 4) % 2);
+        if (round == 2) begin
+          for (int i = 0; i < 2 * CACHE_WAYS; i++)
+            void'(issue(4 + i % 4, fetch_add_req(fresh_line(slice_of(delayed), cache_set_of(delayed, cache_lines)), 0,
+                                                 1, ET_U64)));
+          wait_quiet();
+          env.mem.read_latency_lines[delayed] = 80;
+          void'(issue(2, fetch_add_req(delayed, 6, 1, ET_U64)));
+        end
+        if (round != 1) begin
           change = pair_write(a, line_of_u64(next), line_of_u64(next), MASK_W'(VersionMask), MASK_W'(VersionMask));
         end else begin
           change = pair_cas(ET_U64, a, 0, 0, version, version, next, next);
@@ -1004,12 +1046,12 @@ class pair_q6_read_race_test extends lam_pair_review_base;
         void'(issue(3, read_req(half_line(a, (offset + 1) & 1)), $urandom_range(8)));
         wait_pair(writer);
         wait_pair(reader);
-        expect_pair(writer, ST_OK, ST_OK, 1, $sformatf("%s pair, offset %0d", round == 0 ? "WRITE" : "CAS", offset));
+        expect_pair(writer, ST_OK, ST_OK, 1, $sformatf("%s pair, offset %0d", round == 1 ? "CAS" : "WRITE", offset));
         expect_pair(reader, ST_OK, ST_OK, 1, $sformatf("READ pair, offset %0d", offset));
         if (round == 1) check(writer.half[0].rsp.match && writer.half[1].rsp.match, "CAS pair did not match");
         // a CAS pair writes element 0 only
         for (int h = 0; h < NUM_SLICES; h++) begin
-          for (int e = 0; e < (round == 0 ? 4 : 1); e++)
+          for (int e = 0; e < (round == 1 ? 1 : 4); e++)
             check(element64(reader.half[h], e) == element64(reader.half[0], 0),
                   $sformatf("offset %0d: READ pair line %0d element %0d holds %0d, line 0 element 0 %0d", offset, h, e,
                             element64(reader.half[h], e), element64(reader.half[0], 0)));
@@ -1021,12 +1063,99 @@ class pair_q6_read_race_test extends lam_pair_review_base;
         seen_old += element64(reader.half[0], 0) == version;
         version = next;
         wait_quiet();
+        env.mem.read_latency_lines.delete(delayed);
       end
     end
     $display("pair_q6_read_race: the READ pair saw the old version %0d times and the new one %0d times", seen_old,
              seen_new);
     check(seen_old > 0 && seen_new > 0, "the sweep never put the READ pair on both sides of a writing pair");
     check_pair_counts("pair_q6_read_race");
+  endtask
+endclass
+
+// Q7. A CAS pair on A whose compare fails on A0 while A1 is not cached and
+// a single READ miss of A1, slow in memory, holds A1's lock. The A1 half
+// is probed only after the decision, fills A1 (TR_PROBE miss 1) and is
+// answered like a yes vote whose partner's compare failed. Repeated with
+// every way of A1's set Filling for longer than the way wait, so that the
+// A1 half gives up (TR_PROBE miss 0, ST_RETRY) and is answered by its own
+// retry vote. Both halves have applied 0 and neither line changes.
+class pair_q7_late_probe_test extends lam_pair_review_base;
+  localparam int unsigned SlowRead = 200;
+  localparam int unsigned PinCycles = 600;
+
+  function bit probe_record(lam_pair_probe probe, int unsigned half, output lam_trace_t rec);
+    lam_line_history history = monitor.line(line_of(probe.half[half].req.addr));
+    foreach (history.records[i]) begin
+      if (history.records[i].kind == TR_PROBE && history.records[i].host == HOST_W'(probe.host)
+          && history.records[i].tag == probe.half[0].req.tag && history.record_cycles[i] >= probe.half[1].accept_cycle) begin
+        rec = history.records[i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  virtual task run();
+    bit go;
+    begin_pair_run(go);
+    if (!go) return;
+    for (int pinned = 0; pinned < 2; pinned++) begin
+      int unsigned set = next_set();
+      line_t a = fresh_block(set);
+      line_t a1 = half_line(a, 1);
+      logic [63:0] earlier[NUM_SLICES];
+      logic [63:0] later[NUM_SLICES];
+      lam_probe single;
+      lam_pair_probe probe;
+      lam_trace_t rec;
+      string what = pinned ? "A1's set pinned" : "A1 filled late";
+
+      learn(a, earlier);
+      cache('{half_line(a, 0)});
+      if (pinned) begin
+        for (int i = 0; i < CACHE_WAYS; i++) begin
+          line_t filler = fresh_line(1, set);
+          env.mem.read_latency_lines[filler] = PinCycles;
+          void'(issue(4 + i % 4, fetch_add_req(filler, 0, 1, ET_U64)));
+          wait_count(filler, "ar", 1);
+        end
+      end
+      env.mem.read_latency_lines[a1] = SlowRead;
+      single = issue(2, read_req(a1));
+      wait_count(a1, "ar", count_of(a1, "ar") + 1);
+      env.mem.read_latency_lines.delete(a1);
+      probe = issue_pair(0, pair_cas(ET_U64, a, CasElement, CasElement, ~earlier[0], earlier[1], 1, 2));
+      wait_pair(probe, 4 * WATCHDOG_CYCLES);
+      wait_done(single);
+
+      check(probe.half[0].response_cycle < single.response_cycle,
+            $sformatf("%s: the A0 half was answered at %0d, after the READ ahead of A1 at %0d", what,
+                      probe.half[0].response_cycle, single.response_cycle));
+      expect_half(probe.half[0], ST_OK, 0, what);
+      expect_half(probe.half[1], pinned ? ST_RETRY : ST_OK, 0, what);
+      check(!probe.half[0].rsp.match && !probe.half[1].rsp.match && probe.half[0].rsp.flags == '0
+            && probe.half[1].rsp.flags == '0,
+            $sformatf("%s: match %b %b flags %b %b", what, probe.half[0].rsp.match, probe.half[1].rsp.match,
+                      probe.half[0].rsp.flags, probe.half[1].rsp.flags));
+      check(element64(probe.half[0], CasElement) == earlier[0],
+            $sformatf("%s: A0 half returned 0x%h, the line holds 0x%h", what, element64(probe.half[0], CasElement),
+                      earlier[0]));
+      if (!pinned)
+        check(element64(probe.half[1], CasElement) == earlier[1],
+              $sformatf("%s: A1 half returned 0x%h, the line holds 0x%h", what, element64(probe.half[1], CasElement),
+                        earlier[1]));
+      if (!probe_record(probe, 1, rec)) begin
+        check(1'b0, $sformatf("%s: the A1 half has no TR_PROBE record", what));
+      end else begin
+        check(rec.miss == !pinned && rec.status == (pinned ? ST_RETRY : ST_OK),
+              $sformatf("%s: the A1 half's TR_PROBE has miss %b status %s", what, rec.miss, rec.status.name()));
+      end
+      wait_quiet();
+      learn(a, later);
+      check(later == earlier, $sformatf("%s: the block changed", what));
+    end
+    check_pair_counts("pair_q7_late_probe");
   endtask
 endclass
 
@@ -1045,6 +1174,7 @@ function automatic lam_test create_pair_review_test(string name);
     "pair_q4_crossed_holds": begin pair_q4_crossed_holds_test t = new(); return t; end
     "pair_q5_ecc_parked": begin pair_q5_ecc_parked_test t = new(); return t; end
     "pair_q6_read_race": begin pair_q6_read_race_test t = new(); return t; end
+    "pair_q7_late_probe": begin pair_q7_late_probe_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
