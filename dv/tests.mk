@@ -116,7 +116,7 @@ DV_PAIR_TESTS := \
   pair_way_wait pair_way_wait_two_blocks pair_extent_update pair_request_errors pair_write_slverr \
   pair_ecc_parked pair_set_hold_withdraw \
   pair_q1_crossed_ways pair_q2_extent_lag pair_q3_intake_error pair_q4_crossed_holds pair_q5_ecc_parked \
-  pair_q6_read_race \
+  pair_q6_read_race pair_q7_late_probe \
   target_hit_latency_pairs target_hot_line_pairs target_stream_pairs
 DV_TESTS += $(DV_PAIR_TESTS)
 
@@ -137,7 +137,7 @@ DV_BUILD_TESTS_no_cas128 := smoke random_mix fetching_ops reset_traffic register
 DV_BUILD_TESTS_no_cas128 += pair_ops
 DV_BUILD_TESTS_no_bi := smoke random_mix request_errors reset_traffic registers target_read_s_hit bi_random \
   bi_registers_off
-DV_BUILD_TESTS_no_pair := smoke random_mix request_errors reset_traffic registers
+DV_BUILD_TESTS_no_pair := smoke random_mix request_errors reset_traffic registers pair_port_checks
 DV_BUILD_TESTS_no_ecc += pair_ecc_parked pair_q5_ecc_parked
 DV_BUILD_TESTS_no_cas128 += pair_request_errors pair_random
 DV_BUILD_TESTS_no_bi += pair_random
