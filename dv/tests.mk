@@ -103,9 +103,7 @@ DV_TESTS := \
   bi_lock_reserve_after_refusal bi_lock_change_behind_evict bi_lock_recall_end bi_lock_unpin_backlog \
   bi_lock_mark_cleared \
   bi_mark_presented bi_mark_other_slice
-DV_TESTS += pair_data
-DV_TESTS += pair_ops pair_port_checks pair_reset pair_checker
-DV_TESTS += pair_slice
+DV_TESTS += pair_ops pair_port_checks pair_reset pair_checker pair_slice pair_data
 DV_RANDOM_START := random_mix reset_traffic
 
 # Two-line operations, on builds with LAM_PAIR. On a build without it each
@@ -132,15 +130,12 @@ DV_BUILD_STARTS_default := $(DV_RANDOM_START)
 DV_BUILD_TESTS_min := $(DV_OPTION_TESTS) bi_registers_off
 DV_BUILD_TESTS_no_combine := smoke random_mix posted_ops issue_distance_fp reset_traffic registers target_accuracy
 DV_BUILD_TESTS_no_half := smoke random_mix posted_ops issue_distance_fp reset_traffic registers target_accuracy
-DV_BUILD_TESTS_no_ecc := smoke ecc_single_bit ecc_double_bit registers
-DV_BUILD_TESTS_no_cas128 := smoke random_mix fetching_ops reset_traffic registers
-DV_BUILD_TESTS_no_cas128 += pair_ops
+DV_BUILD_TESTS_no_ecc := smoke ecc_single_bit ecc_double_bit registers pair_ecc_parked pair_q5_ecc_parked
+DV_BUILD_TESTS_no_cas128 := smoke random_mix fetching_ops reset_traffic registers pair_ops pair_request_errors \
+  pair_random
 DV_BUILD_TESTS_no_bi := smoke random_mix request_errors reset_traffic registers target_read_s_hit bi_random \
-  bi_registers_off
+  bi_registers_off pair_random
 DV_BUILD_TESTS_no_pair := smoke random_mix request_errors reset_traffic registers pair_port_checks
-DV_BUILD_TESTS_no_ecc += pair_ecc_parked pair_q5_ecc_parked
-DV_BUILD_TESTS_no_cas128 += pair_request_errors pair_random
-DV_BUILD_TESTS_no_bi += pair_random
 
 DV_ALL_BUILDS := default min no_combine no_half no_ecc no_cas128 no_bi no_pair
 DV_BUILDS = $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),$(BUILD))
