@@ -37,6 +37,7 @@ slice/lam_lcache_tag.sv
 slice/lam_lcache_miss.sv
 slice/lam_lcache_ready.sv
 slice/lam_lcache_issue.sv
+slice/lam_pair_park.sv
 slice/lam_lcache_pipe.sv
 slice/lam_lcache_retire.sv
 slice/lam_flush.sv
@@ -47,6 +48,7 @@ slice/lam_slice.sv
 // front end and top
 front/lam_hport.sv
 front/lam_sarb.sv
+front/lam_pair.sv
 front/lam_xtbl.sv
 front/lam_csr.sv
 lam_top.sv
