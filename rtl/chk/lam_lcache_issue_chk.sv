@@ -61,19 +61,19 @@ module lam_lcache_issue_chk
 endmodule
 
 bind lam_lcache_issue lam_lcache_issue_chk issue_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .sel_ready  (sel_ready),
-    .head_spaced(head_spaced),
-    .ready_head (ready_head),
-    .head_pair  (head_pair),
-    .rbuf_issue_decided(rbuf_issue_decided),
-    .issue_pipe_valid(issue_pipe_valid),
-    .issue_pipe_slot(issue_pipe_slot),
-    .issue_lock_final_valid(issue_lock_final_valid),
-    .issue_lock_final_fill(issue_lock_final_fill),
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .sel_ready              (sel_ready),
+    .head_spaced            (head_spaced),
+    .ready_head             (ready_head),
+    .head_pair              (head_pair),
+    .rbuf_issue_decided     (rbuf_issue_decided),
+    .issue_pipe_valid       (issue_pipe_valid),
+    .issue_pipe_slot        (issue_pipe_slot),
+    .issue_lock_final_valid (issue_lock_final_valid),
+    .issue_lock_final_fill  (issue_lock_final_fill),
     .issue_lock_holder_valid(issue_lock_holder_valid),
-    .issue_rbuf_hold_valid(issue_rbuf_hold_valid),
-    .issue_tag_update_valid(issue_tag_update_valid),
-    .issue_park_valid(issue_park_valid)
+    .issue_rbuf_hold_valid  (issue_rbuf_hold_valid),
+    .issue_tag_update_valid (issue_tag_update_valid),
+    .issue_park_valid       (issue_park_valid)
 );

@@ -34,8 +34,7 @@ module lam_lcache_miss_chk
   assert property (retry |-> !(retry_entry.held && retry_entry.kind.pair));
 
   pair_leaves_once_a :
-  assert property (pair_leave |-> m2_valid_q && no_way && m2_q.kind.pair && !retry
-      && !want_ready);
+  assert property (pair_leave |-> m2_valid_q && no_way && m2_q.kind.pair && !retry && !want_ready);
 
   pair_leaves_without_line_a :
   assert property (pair_leave |-> miss_issue_ready_valid && !miss_issue_ready.owner.cached
@@ -46,7 +45,9 @@ module lam_lcache_miss_chk
 
   // KNOWN CONTROL
   control_known_a :
-  assert property (!$isunknown({m2_valid_q, retry, hold_raise, pair_leave, miss_issue_ready_valid}));
+  assert property (!$isunknown(
+      {m2_valid_q, retry, hold_raise, pair_leave, miss_issue_ready_valid}
+  ));
 
 endmodule
 

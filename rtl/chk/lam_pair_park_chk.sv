@@ -5,34 +5,34 @@ module lam_pair_park_chk
 (
     // Whole records come in, and only some of their fields are checked.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     issue_park_valid,
-    input logic          [  PAIR_IDX_W-1:0]         issue_park_entry,
-    input lam_owner_t                               issue_park_owner,
-    input logic                                     retire_park_valid,
-    input logic          [  PAIR_IDX_W-1:0]         retire_park_entry,
-    input logic          [  RBUF_IDX_W-1:0]         retire_park_rbuf,
-    input lam_pair_vote_t                           retire_park_vote,
-    input logic                                     retire_park_final,
-    input logic                                     pair_slice_dec_valid,
-    input lam_pair_dec_t                            pair_slice_dec,
-    input logic                                     slice_pair_vote_valid,
-    input lam_pair_vote_t                           slice_pair_vote,
-    input logic                                     park_issue_ready_valid,
-    input lam_owner_t                               park_issue_ready,
-    input logic                                     park_rbuf_decided_valid,
-    input logic          [  RBUF_IDX_W-1:0]         park_rbuf_decided_idx,
-    input logic                                     push_valid,
-    input logic          [  PAIR_IDX_W-1:0]         push_entry,
-    input logic                                     withdraw_go,
-    input logic          [  PAIR_IDX_W-1:0]         withdraw_entry,
-    input logic                                     probe_yes,
-    input logic                                     probe_no,
-    input logic          [PAIR_ENTRIES-1:0]         parked_q,
-    input logic          [PAIR_ENTRIES-1:0]         withdrawn_q,
-    input logic          [PAIR_ENTRIES-1:0]         pending_q,
-    input lam_owner_t    [PAIR_ENTRIES-1:0]         owner_q
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              issue_park_valid,
+    input logic           [  PAIR_IDX_W-1:0] issue_park_entry,
+    input lam_owner_t                        issue_park_owner,
+    input logic                              retire_park_valid,
+    input logic           [  PAIR_IDX_W-1:0] retire_park_entry,
+    input logic           [  RBUF_IDX_W-1:0] retire_park_rbuf,
+    input lam_pair_vote_t                    retire_park_vote,
+    input logic                              retire_park_final,
+    input logic                              pair_slice_dec_valid,
+    input lam_pair_dec_t                     pair_slice_dec,
+    input logic                              slice_pair_vote_valid,
+    input lam_pair_vote_t                    slice_pair_vote,
+    input logic                              park_issue_ready_valid,
+    input lam_owner_t                        park_issue_ready,
+    input logic                              park_rbuf_decided_valid,
+    input logic           [  RBUF_IDX_W-1:0] park_rbuf_decided_idx,
+    input logic                              push_valid,
+    input logic           [  PAIR_IDX_W-1:0] push_entry,
+    input logic                              withdraw_go,
+    input logic           [  PAIR_IDX_W-1:0] withdraw_entry,
+    input logic                              probe_yes,
+    input logic                              probe_no,
+    input logic           [PAIR_ENTRIES-1:0] parked_q,
+    input logic           [PAIR_ENTRIES-1:0] withdrawn_q,
+    input logic           [PAIR_ENTRIES-1:0] pending_q,
+    input lam_owner_t     [PAIR_ENTRIES-1:0] owner_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -48,7 +48,7 @@ module lam_pair_park_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owed_q <= '0;
+      owed_q   <= '0;
       probed_q <= '0;
     end else begin
       if (push_valid) begin
@@ -111,8 +111,9 @@ module lam_pair_park_chk
   assert property (withdraw_go |-> !retire_park_valid);
 
   vote_port_registered_a :
-  assert property (retire_park_valid |=> slice_pair_vote_valid
-      && (slice_pair_vote == $past(retire_park_vote)));
+  assert property (retire_park_valid |=> slice_pair_vote_valid && (slice_pair_vote == $past(
+      retire_park_vote
+  )));
 
   withdraw_sent_a :
   assert property (withdraw_go |=> slice_pair_vote_valid && (slice_pair_vote.vote == PV_WITHDRAW));

@@ -85,19 +85,19 @@ module lam_lcache_issue
     output logic [RBUF_IDX_W-1:0] issue_rbuf_hold_idx,
 
     // pair control of the request read with the host, and of the error slot
-    input  logic                                    rbuf_issue_pair,
-    input  logic                   [PAIR_IDX_W-1:0] rbuf_issue_pair_entry,
-    input  logic                                    rbuf_issue_decided,
-    input  logic                                    rbuf_issue_applied,
-    input  lam_pair_out_e                           rbuf_issue_pair_out,
-    output logic                   [RBUF_IDX_W-1:0] issue_rbuf_err_idx,
-    input  logic                                    rbuf_issue_err_pair,
-    input  logic                   [PAIR_IDX_W-1:0] rbuf_issue_err_pair_entry,
+    input  logic                           rbuf_issue_pair,
+    input  logic          [PAIR_IDX_W-1:0] rbuf_issue_pair_entry,
+    input  logic                           rbuf_issue_decided,
+    input  logic                           rbuf_issue_applied,
+    input  lam_pair_out_e                  rbuf_issue_pair_out,
+    output logic          [RBUF_IDX_W-1:0] issue_rbuf_err_idx,
+    input  logic                           rbuf_issue_err_pair,
+    input  logic          [PAIR_IDX_W-1:0] rbuf_issue_err_pair_entry,
 
     // probe issued, its owner parked until the pair is decided
-    output logic                  issue_park_valid,
-    output logic [PAIR_IDX_W-1:0] issue_park_entry,
-    output lam_owner_t            issue_park_owner,
+    output logic                        issue_park_valid,
+    output logic       [PAIR_IDX_W-1:0] issue_park_entry,
+    output lam_owner_t                  issue_park_owner,
 
     // four-stage producers in D1 to D3
     input logic [2:0]                  pipe_issue_fp_valid,
@@ -572,7 +572,7 @@ module lam_lcache_issue
         if (head_pair) begin
           // The fill probe did not tell the lock table that the line is
           // cached, so every final slot of a half does.
-          issue_lock_final_fill = 1'b1;
+          issue_lock_final_fill  = 1'b1;
           issue_lock_final_entry = head.entry;
         end
         // Probes and answers run as single-stage slots, and neither writes

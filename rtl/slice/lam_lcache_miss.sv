@@ -247,8 +247,9 @@ module lam_lcache_miss
   assign wait_over = m2_q.waiting && (waited >= STAMP_W'(SET_HOLD_CYCLES));
   assign pair_leave = no_way && m2_q.kind.pair && wait_over;
 
-  assign m2_done = want_ready || pair_leave || (want_read && ar_free) || (want_evict && evict_space);
-  assign retry   = m2_valid_q && (tag_miss_found || no_way) && !pair_leave;
+  assign m2_done = want_ready || pair_leave || (want_read && ar_free)
+      || (want_evict && evict_space);
+  assign retry = m2_valid_q && (tag_miss_found || no_way) && !pair_leave;
 
   always_comb begin
     retry_entry = m2_q;
@@ -343,7 +344,7 @@ module lam_lcache_miss
   logic hold_raise;
   logic hold_drop;
 
-  assign hold_raise = no_way && retry_entry.held && !pair_leave;
+  assign hold_raise = no_way && retry_entry.held;
   assign hold_drop  = m2_done && m2_q.held;
 
   always_ff @(posedge clk or negedge rst_n) begin

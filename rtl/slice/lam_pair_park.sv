@@ -9,38 +9,38 @@ module lam_pair_park
     input logic rst_n,
 
     // probe issued at D0
-    input logic                  issue_park_valid,
-    input logic [PAIR_IDX_W-1:0] issue_park_entry,
-    input lam_owner_t            issue_park_owner,
+    input logic                        issue_park_valid,
+    input logic       [PAIR_IDX_W-1:0] issue_park_entry,
+    input lam_owner_t                  issue_park_owner,
 
     // votes and final reports at D7
-    input logic                  retire_park_valid,
-    input logic [PAIR_IDX_W-1:0] retire_park_entry,
-    input logic [RBUF_IDX_W-1:0] retire_park_rbuf,
-    input lam_pair_vote_t        retire_park_vote,
-    input lam_pair_out_e         retire_park_out,
-    input logic                  retire_park_final,
-    input logic                  retire_pair_final_valid,
-    input logic [PAIR_IDX_W-1:0] retire_pair_final_entry,
+    input logic                            retire_park_valid,
+    input logic           [PAIR_IDX_W-1:0] retire_park_entry,
+    input logic           [RBUF_IDX_W-1:0] retire_park_rbuf,
+    input lam_pair_vote_t                  retire_park_vote,
+    input lam_pair_out_e                   retire_park_out,
+    input logic                            retire_park_final,
+    input logic                            retire_pair_final_valid,
+    input logic           [PAIR_IDX_W-1:0] retire_pair_final_entry,
 
     // cache sets held by the miss queue
     input logic [31:0] miss_park_set_hold,
 
     // lam_pair
-    output logic                  slice_pair_vote_valid,
-    output lam_pair_vote_t        slice_pair_vote,
-    input  logic                  pair_slice_dec_valid,
-    input  lam_pair_dec_t         pair_slice_dec,
-    output logic                  slice_pair_final_valid,
-    output logic [PAIR_IDX_W-1:0] slice_pair_final_entry,
+    output logic                            slice_pair_vote_valid,
+    output lam_pair_vote_t                  slice_pair_vote,
+    input  logic                            pair_slice_dec_valid,
+    input  lam_pair_dec_t                   pair_slice_dec,
+    output logic                            slice_pair_final_valid,
+    output logic           [PAIR_IDX_W-1:0] slice_pair_final_entry,
 
     // owner sent to its final slot
-    output logic                  park_issue_ready_valid,
-    output lam_owner_t            park_issue_ready,
-    output logic                  park_rbuf_decided_valid,
-    output logic [RBUF_IDX_W-1:0] park_rbuf_decided_idx,
-    output logic                  park_rbuf_applied,
-    output lam_pair_out_e         park_rbuf_out
+    output logic                           park_issue_ready_valid,
+    output lam_owner_t                     park_issue_ready,
+    output logic                           park_rbuf_decided_valid,
+    output logic          [RBUF_IDX_W-1:0] park_rbuf_decided_idx,
+    output logic                           park_rbuf_applied,
+    output lam_pair_out_e                  park_rbuf_out
 );
 
   localparam int unsigned SETS = LAM_CACHE_LINES / CACHE_WAYS;
@@ -100,8 +100,8 @@ module lam_pair_park
   logic probe_no;
 
   assign probe_vote = retire_park_valid && !retire_park_final;
-  assign probe_yes = probe_vote && (retire_park_vote.vote == PV_YES);
-  assign probe_no = probe_vote && (retire_park_vote.vote != PV_YES);
+  assign probe_yes  = probe_vote && (retire_park_vote.vote == PV_YES);
+  assign probe_no   = probe_vote && (retire_park_vote.vote != PV_YES);
 
   // PUSH TO THE READY FIFO
   logic push_valid;
@@ -174,7 +174,7 @@ module lam_pair_park
         pending_q[retire_park_entry] <= 1'b1;
       end
       if (pair_slice_dec_valid) begin
-        parked_q[pair_slice_dec.entry] <= 1'b0;
+        parked_q[pair_slice_dec.entry]  <= 1'b0;
         pending_q[pair_slice_dec.entry] <= 1'b1;
       end
     end

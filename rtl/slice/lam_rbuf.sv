@@ -4,8 +4,8 @@ module lam_rbuf
   import lam_lcache_pkg::*;
 #(
     parameter  bit          LAM_PAIR = 1'b1,
-    parameter  int unsigned ENTRIES = RBUF_ENTRIES,
-    localparam int unsigned IDX_W   = $clog2(ENTRIES)
+    parameter  int unsigned ENTRIES  = RBUF_ENTRIES,
+    localparam int unsigned IDX_W    = $clog2(ENTRIES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,20 +31,20 @@ module lam_rbuf
     output logic [HOST_W-1:0] rbuf_miss_host,
 
     // pair control, written at intake 1 and when a pair half is decided
-    input  logic                                    intake_rbuf_pair_valid,
-    input  logic                   [PAIR_IDX_W-1:0] intake_rbuf_pair_entry,
-    input  logic                                    park_rbuf_decided_valid,
-    input  logic                   [     IDX_W-1:0] park_rbuf_decided_idx,
-    input  logic                                    park_rbuf_applied,
-    input  lam_pair_out_e                           park_rbuf_out,
-    output logic                                    rbuf_issue_pair,
-    output logic                   [PAIR_IDX_W-1:0] rbuf_issue_pair_entry,
-    output logic                                    rbuf_issue_decided,
-    output logic                                    rbuf_issue_applied,
-    output lam_pair_out_e                           rbuf_issue_pair_out,
-    input  logic                   [     IDX_W-1:0] issue_rbuf_err_idx,
-    output logic                                    rbuf_issue_err_pair,
-    output logic                   [PAIR_IDX_W-1:0] rbuf_issue_err_pair_entry,
+    input  logic                           intake_rbuf_pair_valid,
+    input  logic          [PAIR_IDX_W-1:0] intake_rbuf_pair_entry,
+    input  logic                           park_rbuf_decided_valid,
+    input  logic          [     IDX_W-1:0] park_rbuf_decided_idx,
+    input  logic                           park_rbuf_applied,
+    input  lam_pair_out_e                  park_rbuf_out,
+    output logic                           rbuf_issue_pair,
+    output logic          [PAIR_IDX_W-1:0] rbuf_issue_pair_entry,
+    output logic                           rbuf_issue_decided,
+    output logic                           rbuf_issue_applied,
+    output lam_pair_out_e                  rbuf_issue_pair_out,
+    input  logic          [     IDX_W-1:0] issue_rbuf_err_idx,
+    output logic                           rbuf_issue_err_pair,
+    output logic          [PAIR_IDX_W-1:0] rbuf_issue_err_pair_entry,
 
     // waiter links
     input  logic                             lock_rbuf_link_valid,
