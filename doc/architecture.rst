@@ -1415,6 +1415,12 @@ the compare and answers ``match`` 1. That differs from a single operation on
 a poisoned line, which makes no update, and it keeps the halves of an
 applied pair from differing.
 
+The data pipeline needs no new ALU operation for this. The probe and the
+answer of a fetching half run as a CAS whose new value is its own compare
+value, which yields the compare result and the old element and leaves the
+line as it was, and those of a WRITE half run as a READ. The applied final
+slot of a CAS half runs as a swap of its new value.
+
 After a not-applied decision the final slot is an answer, a slot of the
 operation that reads the line for the old element and poison, writes only
 an ECC correction, keeps the sticky flags, and answers with the status that

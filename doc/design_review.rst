@@ -259,9 +259,11 @@ RTL was written, and each row gives the fix that the design now has (see
 found while the specification of that design was written, and the pair model
 found the same case (Q4 in "Protocol model check", section "Pair model").
 The pair model holds with every fix below, and without the fixes of R16, R17
-and R21 it deadlocks (cases Q1, Q2 and Q4 there). Every case is still *open*,
-because the RTL of two-line atomics is not yet built and none of the tests
-named below has been run.
+and R21 it deadlocks (cases Q1, Q2 and Q4 there). The RTL of two-line atomics
+now has every fix, and each case is *closed* by the tests named in its row,
+which pass at seed 11 in ``make test`` on the default build. R19's fix now
+also makes a WRITE half whose fill fails vote no, so its pair changes
+neither line.
 
 .. list-table::
    :header-rows: 1
@@ -285,7 +287,7 @@ named below has been run.
        and its parked partner's final slot releases its lock and way.
      - Tests ``pair_way_wait`` (the sixteen blocks) and
        ``pair_way_wait_two_blocks`` (two blocks in a set with seven ways
-       locked); the pair model with a one-way set. *open*, tests not yet run
+       locked); the pair model with a one-way set. *closed*
    * - R17
      - Pair P in extent E is admitted. P0 passes its check in slice 0, and
        P1 sits behind a request stalled at intake in slice 1. An APB write
@@ -299,7 +301,7 @@ named below has been run.
        of an admitted pair are drained and intake holds no admitted half.
      - Test ``pair_extent_update`` (extent writes racing pairs and single
        requests to the extent); the pair model with an extent update.
-       *open*, tests not yet run
+       *closed*
    * - R18
      - The first half of a FETCH_ADD pair has a misaligned element. Slice 0
        finds the error at intake and gives it an error slot, which casts no
@@ -312,7 +314,7 @@ named below has been run.
        a no vote with its status.
      - Tests ``pair_request_errors`` (each request error on either half and
        on both, and the decode and access errors of a pair) and
-       ``pair_port_checks``. *open*, tests not yet run
+       ``pair_port_checks``. *closed*
    * - R19
      - WRITE pair. L0 misses and is written to memory by a request write,
        and L1 is cached and written at D7. L0's write response is SLVERR,
@@ -324,7 +326,7 @@ named below has been run.
        that waits for it).
      - Tests ``pair_write_slverr`` (this case) and ``pair_random_errors``
        (random pairs with injected SLVERR and a READ pair checker of both
-       lines). *open*, tests not yet run
+       lines). *closed*
    * - R20
      - CAS pair. L0's probe corrects a single-bit ECC error but writes
        nothing. While L0 waits parked for L1's fill, a second bit flips. The
@@ -335,7 +337,7 @@ named below has been run.
        applied decision always applies, keeping the line poisoned if it has
        become so.
      - Test ``pair_ecc_parked`` (ECC errors injected on a parked half,
-       under LAM_ECC). *open*, tests not yet run
+       under LAM_ECC). *closed*
    * - R21
      - Blocks B1 to B8 and C1 to C8 share cache set S. Single misses to
        line 1 of each B and line 0 of each C are taken in, and then pairs on
@@ -349,4 +351,4 @@ named below has been run.
        is undecided withdraws. Its pair fails with ``ST_RETRY``, and its
        final slot unpins its way for the waiting miss.
      - Test ``pair_set_hold_withdraw`` (this case); the pair model with
-       single misses in the shared set. *open*, tests not yet run
+       single misses in the shared set. *closed*
