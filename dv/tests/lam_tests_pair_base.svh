@@ -96,10 +96,14 @@ class lam_pair_test extends lam_spec_test;
   // sent (see issue_broken).
   function lam_pair_req_t pair_fault(lam_pair_req_t pair, lam_pair_fault_e fault);
     int unsigned size = 1 << etype_log2_bytes(pair.half[0].etype);
+    int unsigned address_bit;
     case (fault)
       PAIR_OP: pair.half[1].op = pair.half[1].op == OP_READ ? OP_WRITE : OP_READ;
       PAIR_ETYPE: pair.half[1].etype = pair.half[1].etype == ET_U64 ? ET_S64 : ET_U64;
-      PAIR_ADDR: pair.half[1].addr[7 + $urandom_range(POOL_ADDR_W - 8)] ^= 1'b1;
+      PAIR_ADDR: begin
+        address_bit = 7 + $urandom_range(POOL_ADDR_W - 8);
+        pair.half[1].addr[address_bit] ^= 1'b1;
+      end
       PAIR_NOT_PAIR: pair.half[1].pair = 1'b0;
       PAIR_LOW: pair.half[1].addr[SLICE_BIT] = 1'b0;
       PAIR_NO_FORM: begin

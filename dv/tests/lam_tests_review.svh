@@ -117,7 +117,7 @@ class set_pressure_test extends lam_test;
         for (int i = 0; i < 120; i++) send(h, fetch_add_req(lines[(h + i) % CACHE_WAYS], i % 8, 1));
       end
       wait_cycles(300);
-      env.hosts[0].queue.push_front('{req: fetch_add_req(lines[CACHE_WAYS], 0, 1), gap: 0, auto_tag: 1'b1, cached: 1'b0});
+      env.hosts[0].queue.push_front('{req: fetch_add_req(lines[CACHE_WAYS], 0, 1), gap: 0, auto_tag: 1'b1, same_tag: 1'b0, cached: 1'b0});
       wait_quiet();
       $display("slice %0d: the ninth line of the set answered %0d cycles after accept", s,
                env.sb.line_latency[lines[CACHE_WAYS]]);
