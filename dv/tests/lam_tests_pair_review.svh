@@ -346,7 +346,7 @@ class pair_extent_update_test extends lam_pair_extent_base;
       return;
     end
     for (int i = 0; i < PerHost; i++) begin
-      line_t block = blocks[$urandom_range(blocks.size() - 1)];
+      line_t block = blocks[$urandom_range($size(blocks) - 1)];
       int unsigned gap = $urandom_range(6);
       case ($urandom_range(4))
         0: pairs.push_back(issue_pair(host, pair_cas(ET_U64, block, 2, 2, 0, 0, 1, 1), gap));
@@ -1056,7 +1056,7 @@ class pair_q6_read_race_test extends lam_pair_review_base;
                   $sformatf("offset %0d: READ pair line %0d element %0d holds %0d, line 0 element 0 %0d", offset, h, e,
                             element64(reader.half[h], e), element64(reader.half[0], 0)));
         end
-        check(element64(reader.half[0], 0) inside {version, next},
+        check((element64(reader.half[0], 0) == version) || (element64(reader.half[0], 0) == next),
               $sformatf("offset %0d: READ pair saw version %0d, expected %0d or %0d", offset,
                         element64(reader.half[0], 0), version, next));
         seen_new += element64(reader.half[0], 0) == next;
