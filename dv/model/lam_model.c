@@ -448,7 +448,6 @@ static struct {
   unsigned fflags[NUM_SLICES];
   int contained[NUM_SLICES];
   unsigned failed[NUM_SLICES]; /* per-host failure flag */
-  unsigned flush_flags[NUM_SLICES][NUM_HOSTS];
   int flush_halves[NUM_HOSTS];
   int flush_status[NUM_HOSTS];
   unsigned flush_rsp_flags[NUM_HOSTS];
@@ -1066,7 +1065,7 @@ int lam_model_fold(const svBitVecVal *line) {
   return (int)fold_line(current(line_arg(line)));
 }
 
-int lam_model_writeback(const svBitVecVal *line, int flush, int host) {
+int lam_model_writeback(const svBitVecVal *line, int flush) {
   uint64_t address = line_arg(line);
   cache_line_t *entry = current(address);
   mem_line_t *memory = mem_line(address);
@@ -1081,9 +1080,7 @@ int lam_model_writeback(const svBitVecVal *line, int flush, int host) {
   entry->sticky = 0;
   entry->wb_hosts = entry->hosts;
   entry->hosts = 0;
-  if (flush) {
-    model.flush_flags[slice][host & (NUM_HOSTS - 1)] |= flags;
-  } else {
+  if (!flush) {
     model.fflags[slice] |= flags;
     entry->valid = 0;
   }
@@ -1124,7 +1121,8 @@ void lam_model_wb_error(const svBitVecVal *line, int reissue_failed) {
   }
 }
 
-int lam_model_flush(int host, int slice, const svBitVecVal *req, int wb_err, svBitVecVal *rsp) {
+int lam_model_flush(int host, int slice, const svBitVecVal *req, int wb_err, int walk_flags,
+                    svBitVecVal *rsp) {
   request_t request = unpack_request(req);
   int status = ST_OK;
   unsigned flags = 0;
@@ -1137,11 +1135,10 @@ int lam_model_flush(int host, int slice, const svBitVecVal *req, int wb_err, svB
   if (request.addr >> POOL_ADDR_BITS) {
     status = ST_DECODE_ERR;
   } else {
-    flags = model.flush_flags[slice][host];
+    flags = (unsigned)walk_flags & 0x1Fu;
     if (wb_err || ((model.failed[slice] >> host) & 1)) status = ST_MEM_ERR;
     model.failed[slice] &= ~(1u << host);
   }
-  model.flush_flags[slice][host] = 0;
 
   if (status != ST_OK) model.flush_status[host] = status;
   model.flush_rsp_flags[host] |= flags;

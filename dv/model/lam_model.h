@@ -34,13 +34,14 @@ void lam_model_mem_read(const svBitVecVal *line, svBitVecVal *data, int *poison)
 void lam_model_op(int host, const svBitVecVal *req, int miss, int mem_err, int grant,
                   svBitVecVal *rsp);
 int lam_model_fold(const svBitVecVal *line);
-int lam_model_writeback(const svBitVecVal *line, int flush, int host);
+int lam_model_writeback(const svBitVecVal *line, int flush);
 void lam_model_poison_wb(const svBitVecVal *line);
 void lam_model_wb_error(const svBitVecVal *line, int reissue_failed);
 int lam_model_wb_hosts(const svBitVecVal *line);
 void lam_model_flag_set(int slice, int hosts);
 int lam_model_flag(int slice);
-int lam_model_flush(int host, int slice, const svBitVecVal *req, int wb_err, svBitVecVal *rsp);
+int lam_model_flush(int host, int slice, const svBitVecVal *req, int wb_err, int walk_flags,
+                    svBitVecVal *rsp);
 int lam_model_line_state(const svBitVecVal *line, svBitVecVal *data, svBitVecVal *touched);
 int lam_model_fflags(int slice);
 int lam_model_error_count(void);

@@ -21,8 +21,7 @@ import "DPI-C" function void lam_model_mem_read(input bit [34:0] line, output bi
 import "DPI-C" function void lam_model_op(input int host, input bit [645:0] req, input int miss,
                                           input int mem_err, input int grant, output bit [533:0] rsp);
 import "DPI-C" function int lam_model_fold(input bit [34:0] line);
-import "DPI-C" function int lam_model_writeback(input bit [34:0] line, input int flush,
-                                                input int host);
+import "DPI-C" function int lam_model_writeback(input bit [34:0] line, input int flush);
 import "DPI-C" function void lam_model_poison_wb(input bit [34:0] line);
 import "DPI-C" function void lam_model_wb_error(input bit [34:0] line, input int reissue_failed);
 // A FLUSH half reports ST_MEM_ERR for its host's bit of the slice's failure flag and clears it.
@@ -30,7 +29,7 @@ import "DPI-C" function int lam_model_wb_hosts(input bit [34:0] line);
 import "DPI-C" function void lam_model_flag_set(input int slice, input int hosts);
 import "DPI-C" function int lam_model_flag(input int slice);
 import "DPI-C" function int lam_model_flush(input int host, input int slice, input bit [645:0] req,
-                                            input int wb_err, output bit [533:0] rsp);
+                                            input int wb_err, input int walk_flags, output bit [533:0] rsp);
 
 // TWO-LINE OPERATIONS
 // lam_model_probe returns the half's vote from its line in bits [3:0] (0 yes, 1 line poisoned,

@@ -314,7 +314,7 @@ static void test_poison(void) {
   rsp = op(1, &req, 0, 0);
   expect("waiter on poisoned line", rsp_status(&rsp) | rsp_poison(&rsp) << 4, 0x10);
   line_vec(address, 7);
-  lam_model_writeback(address, 0, 0);
+  lam_model_writeback(address, 0);
   memory_read(7, 0, 8, &poison);
   expect("evicted poison", (uint64_t)poison, 1);
   expect("model errors", (uint64_t)lam_model_error_count(), 0);
@@ -338,11 +338,11 @@ static void test_flush(void) {
   set_data(&req, 0, 8, 0x7FF0000000000001ull);
   op(3, &req, 1, 0);
   line_vec(address, 9);
-  expect("walk writeback flags", (uint64_t)lam_model_writeback(address, 1, 3), 0x10);
+  expect("walk writeback flags", (uint64_t)lam_model_writeback(address, 1), 0x10);
   req = request(FLUSH, 0, 0x200, 2);
   set_data(&req, 0, 8, 0x100);
-  expect("first half", (uint64_t)lam_model_flush(3, 0, req.bits, 0, rsp.bits), 0);
-  expect("second half", (uint64_t)lam_model_flush(3, 1, req.bits, 0, rsp.bits), 1);
+  expect("first half", (uint64_t)lam_model_flush(3, 0, req.bits, 0, 0, rsp.bits), 0);
+  expect("second half", (uint64_t)lam_model_flush(3, 1, req.bits, 0, 0x10, rsp.bits), 1);
   expect("flush flags", rsp_flags(&rsp), 0x10);
   expect("flush status", rsp_status(&rsp), OK);
   expect("fflags untouched", (uint64_t)lam_model_fflags(1), 0);
@@ -354,8 +354,8 @@ static int flush_status(int host, uint64_t addr) {
   request_t req = request(FLUSH, 0, addr, 9);
   response_t rsp;
   set_data(&req, 0, 8, 0x40);
-  lam_model_flush(host, 0, req.bits, 0, rsp.bits);
-  lam_model_flush(host, 1, req.bits, 0, rsp.bits);
+  lam_model_flush(host, 0, req.bits, 0, 0, rsp.bits);
+  lam_model_flush(host, 1, req.bits, 0, 0, rsp.bits);
   return rsp_status(&rsp);
 }
 
@@ -370,7 +370,7 @@ static void test_failure_flag(void) {
   req = request(FETCH_ADD, S64, 0x2C8, 2);
   op(2, &req, 0, 0);
   line_vec(address, 11);
-  lam_model_writeback(address, 0, 0);
+  lam_model_writeback(address, 0);
   expect("writeback takes the posted hosts", (uint64_t)lam_model_wb_hosts(address), 0x08);
   lam_model_flag_set(1, lam_model_wb_hosts(address));
   expect("flag set", (uint64_t)lam_model_flag(1), 0x08);
@@ -386,7 +386,7 @@ static void test_failure_flag(void) {
   set_mask(&req, 0, 4);
   op(1, &req, 1, 1);
   op(0, &req, 0, 0);
-  lam_model_writeback(address, 0, 0);
+  lam_model_writeback(address, 0);
   expect("poisoned line", (uint64_t)lam_model_wb_hosts(address), 0x03);
   lam_model_poison_wb(address);
   expect("poison rewrite", (uint64_t)lam_model_wb_hosts(address), 0);

@@ -20,6 +20,7 @@ class lam_txn;
   longint unsigned record_cycle;
   bit miss;
   bit free_mem_err;  // a FLUSH half free to count a failure reported ST_MEM_ERR
+  lam_fflags_t walk_flags[NUM_SLICES];  // of a FLUSH's walk writebacks, per slice
   bit expected_valid;
   lam_host_rsp_t expected;
   bit responded;
@@ -393,6 +394,14 @@ class lam_scoreboard;
     return first;
   endfunction
 
+  function lam_txn find_flush(int unsigned host, logic [TAG_W-1:0] tag);
+    for (int i = 0; i < outstanding[host].size(); i++) begin
+      lam_txn txn = outstanding[host][i];
+      if (txn.req.op == OP_FLUSH && txn.req.tag == tag && !txn.traced) return txn;
+    end
+    return null;
+  endfunction
+
   function lam_write_job add_write_job(int slice, lam_trace_kind_e kind, line_t line);
     lam_write_job job = new();
     job.kind = kind;
@@ -471,14 +480,7 @@ class lam_scoreboard;
         end
       end
       TR_FLUSH: begin
-        lam_txn txn;
-        for (int i = 0; i < outstanding[rec.host].size(); i++) begin
-          lam_txn candidate = outstanding[rec.host][i];
-          if (candidate.req.op == OP_FLUSH && candidate.req.tag == rec.tag && !candidate.traced) begin
-            txn = candidate;
-            break;
-          end
-        end
+        lam_txn txn = find_flush(rec.host, rec.tag);
         if (txn == null) begin
           fail($sformatf("trace %0d: TR_FLUSH for host %0d tag %0d with no FLUSH outstanding", slice, rec.host,
                          rec.tag));
@@ -494,6 +496,15 @@ class lam_scoreboard;
       TR_WRITEBACK: begin
         if (!rec.miss) fail($sformatf("trace %0d: TR_WRITEBACK of line 0x%0h with miss 0", slice, rec.line));
         ev.job = add_write_job(slice, TR_WRITEBACK, rec.line);
+        // A walk writeback can be replayed ahead of an earlier TR_FLUSH of
+        // its host that waits behind a held pair line, so its flags are kept
+        // with its own FLUSH and not with the host.
+        if (rec.op == OP_FLUSH) begin
+          ev.txn = find_flush(rec.host, rec.tag);
+          if (ev.txn == null)
+            fail($sformatf("trace %0d: walk writeback of line 0x%0h for host %0d tag %0d with no FLUSH outstanding",
+                           slice, rec.line, rec.host, rec.tag));
+        end
       end
       TR_POISON_WB: begin
         if (!rec.miss || !rec.poison)
@@ -723,8 +734,9 @@ class lam_scoreboard;
         check_record(ev, ST_OK, ev.rec.poison, 5'(flags));
       end
       TR_WRITEBACK, TR_POISON_WB: begin
-        if (ev.rec.kind == TR_WRITEBACK) flags = lam_model_writeback(line, int'(ev.rec.op == OP_FLUSH), int'(ev.rec.host));
+        if (ev.rec.kind == TR_WRITEBACK) flags = lam_model_writeback(line, int'(ev.rec.op == OP_FLUSH));
         else lam_model_poison_wb(line);
+        if (ev.rec.kind == TR_WRITEBACK && ev.txn != null) ev.txn.walk_flags[ev.slice] |= 5'(flags);
         if (ev.rec.kind == TR_WRITEBACK) check_record(ev, ST_OK, ev.job.first_user, 5'(flags));
         if (ev.job.first_resp[1]) begin
           lam_model_wb_error(line, int'(ev.job.final_resp[1]));
@@ -818,7 +830,7 @@ class lam_scoreboard;
       flagged = (lam_model_flag(slice) & int'(host_bit)) != 0;
     end
 
-    done = lam_model_flush(int'(host), slice, ev.txn.req, int'(waited), rsp);
+    done = lam_model_flush(int'(host), slice, ev.txn.req, int'(waited), int'(ev.txn.walk_flags[slice]), rsp);
     if (!decode) lam_model_flag_set(slice, int'(later));
     half = decode ? ST_DECODE_ERR : (waited || flagged) ? ST_MEM_ERR : ST_OK;
 
