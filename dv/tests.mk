@@ -115,7 +115,7 @@ DV_PAIR_TESTS := \
   pair_ecc_parked pair_set_hold_withdraw \
   pair_q1_crossed_ways pair_q2_extent_lag pair_q3_intake_error pair_q4_crossed_holds pair_q5_ecc_parked \
   pair_q6_read_race pair_q7_late_probe \
-  target_hit_latency_pairs target_hot_line_pairs target_stream_pairs
+  target_hit_latency_pairs target_hot_line_pairs target_stream_pairs pair_flush_flags
 DV_TESTS += $(DV_PAIR_TESTS)
 
 # With BUILD=all the default build runs every test but the early-answer
