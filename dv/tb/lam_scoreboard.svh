@@ -21,6 +21,7 @@ class lam_txn;
   bit miss;
   bit free_mem_err;  // a FLUSH half free to count a failure reported ST_MEM_ERR
   lam_fflags_t walk_flags[NUM_SLICES];  // of a FLUSH's walk writebacks, per slice
+  bit walk_failed[NUM_SLICES];  // a walk writeback of the FLUSH failed in the slice
   bit expected_valid;
   lam_host_rsp_t expected;
   bit responded;
@@ -497,8 +498,8 @@ class lam_scoreboard;
         if (!rec.miss) fail($sformatf("trace %0d: TR_WRITEBACK of line 0x%0h with miss 0", slice, rec.line));
         ev.job = add_write_job(slice, TR_WRITEBACK, rec.line);
         // A walk writeback can be replayed ahead of an earlier TR_FLUSH of
-        // its host that waits behind a held pair line, so its flags are kept
-        // with its own FLUSH and not with the host.
+        // its host that waits behind a held pair line, so its flags and a
+        // failure are kept with its own FLUSH, found here by host and tag.
         if (rec.op == OP_FLUSH) begin
           ev.txn = find_flush(rec.host, rec.tag);
           if (ev.txn == null)
@@ -740,7 +741,7 @@ class lam_scoreboard;
         if (ev.rec.kind == TR_WRITEBACK) check_record(ev, ST_OK, ev.job.first_user, 5'(flags));
         if (ev.job.first_resp[1]) begin
           lam_model_wb_error(line, int'(ev.job.final_resp[1]));
-          if (ev.rec.op == OP_FLUSH) flush_walk_errors.push_back({ev.slice[0], ev.rec.host, ev.rec.tag});
+          if (ev.rec.op == OP_FLUSH && ev.txn != null) ev.txn.walk_failed[ev.slice] = 1'b1;
           if (ev.rec.kind == TR_WRITEBACK) begin
             add_flag_failure(ev, ev.job.first_cycle);
             if (ev.job.attempts == 2 && ev.job.final_resp[1]) add_flag_failure(ev, ev.job.final_cycle);
@@ -765,18 +766,9 @@ class lam_scoreboard;
   // A FLUSH half waits for its walk's writebacks, and also for every writeback
   // in flight when its walk ended, which the ports do not show. A failure of
   // the second kind leaves the status of the FLUSH free.
-  logic [HOST_W+TAG_W:0] flush_walk_errors[$];
-
   function void flush_write_failed(lam_event ev, output bit waited, output bit free);
-    logic [HOST_W+TAG_W:0] key = {ev.slice[0], ev.rec.host, ev.rec.tag};
-    waited = 1'b0;
+    waited = ev.txn.walk_failed[ev.slice];
     free = 1'b0;
-    for (int i = flush_walk_errors.size() - 1; i >= 0; i--) begin
-      if (flush_walk_errors[i] == key) begin
-        waited = 1'b1;
-        flush_walk_errors.delete(i);
-      end
-    end
     for (int i = 0; i < failed_writebacks[ev.slice].size(); i++) begin
       if (failed_writebacks[ev.slice][i] > ev.txn.accept_cycle && failed_writebacks[ev.slice][i] <= ev.cycle)
         free = !waited;
@@ -2133,7 +2125,6 @@ class lam_scoreboard;
     write_results.delete();
     replay.delete();
     pair_reset();
-    flush_walk_errors.delete();
     foreach (contained[s]) begin
       contained[s] = 1'b0;
       failed_writebacks[s].delete();
