@@ -159,7 +159,7 @@ class lam_scoreboard;
   bit ecc;
   bit cas128;
   bit bi = lam_cfg_pkg::LAM_BI;
-  bit pair = 1'b1;  // LAM_PAIR, set by the tests that send pairs
+  bit pair = lam_cfg_pkg::LAM_PAIR;
 
   int unsigned errors;
   int unsigned error_limit = 20;

@@ -29,18 +29,15 @@ typedef enum {
 } lam_pair_fault_e;
 
 class lam_pair_test extends lam_spec_test;
-  bit pair_build;  // BUILD[5]
+  bit pair_build = lam_cfg_pkg::LAM_PAIR;
 
-  // The build's option comes from BUILD, and the scoreboard takes it from
-  // here, before the first pair is sent.
   task automatic begin_pair();
     logic [APB_DATA_W-1:0] build;
     begin_spec();
     read_reg(REG_BUILD, build);
-    pair_build = build[5];
-    env.sb.pair = pair_build;
-    check(build[3] == env.sb.cas128, $sformatf("BUILD[3] reads %b, the build has LAM_CAS128 %b", build[3],
-                                               env.sb.cas128));
+    check(build[5] == pair_build && build[3] == env.sb.cas128,
+          $sformatf("BUILD reads 0x%08h, the build has LAM_PAIR %b and LAM_CAS128 %b", build, pair_build,
+                    env.sb.cas128));
   endtask
 
   // BUILDING PAIRS
