@@ -345,7 +345,10 @@ class pair_ops_test extends lam_pair_test;
       for (int h = 0; h < NUM_SLICES; h++) begin
         again.half[h].addr = pair.half[h].addr;
         again.half[h].data = random_data();
-        again.half[h].data[8*(pair.half[h].addr[LINE_OFFSET_W-1:0]^32)+:128] = random_data();
+        for (int b = 0; b < 16; b++) begin
+          int unsigned at = (pair.half[h].addr[LINE_OFFSET_W-1:0] ^ 32) + b;
+          if (at < LINE_BYTES) again.half[h].data[8*at+:8] = $urandom;
+        end
       end
       pair = with_compare(again, swap_of(pair.half[0]), swap_of(pair.half[1]));
     end else if (op == OP_WRITE) begin
