@@ -1580,11 +1580,9 @@ effect on both lines or on neither, and no access by any host sees one line
 changed by it and the other not. Without LAM_PAIR this section does not
 apply (see Build options).
 
-This section is specified ahead of its RTL. Release 1.1 and the RTL of this
-revision contain no two-line operations and none of the fields, codes,
-counters and register bits that they add. Their request and response
-messages are 645 and 531 bits and their trace record 84 bits, and no test of
-two-line operations has run.
+Release 1.1 has no two-line operations and none of the fields, codes,
+counters and register bits that they add. Its request and response messages
+are 645 and 531 bits and its trace record 84 bits.
 
 Pair messages
 ~~~~~~~~~~~~~
