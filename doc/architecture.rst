@@ -1517,8 +1517,8 @@ a probe that votes no be the half's final slot. We built a simpler form:
 Verification
 ~~~~~~~~~~~~
 
-The pair protocol orders the two slices against each other, so it is model
-checked before its RTL. The pair model (``model/lam_pair.m``, ``make model``)
+The pair protocol orders the two slices against each other, so it was model
+checked before its RTL was written. The pair model (``model/lam_pair.m``, ``make model``)
 has two slices, two hosts, pairs and single requests on two blocks that share
 a cache set of one way, with the admission order, the locks, parking, the
 decision, the way wait and an extent update's hold and drain. It checks
@@ -1541,29 +1541,31 @@ in the design review. The others are:
   figures below.
 - ``pair_reset``: a reset with pairs in flight and a first half waiting.
 
-Figures to measure
-~~~~~~~~~~~~~~~~~~
+Figures
+~~~~~~~
 
-No requirement gives a figure for pairs. The tests will print the latency of
-an uncontended pair hit of each class (``pair_latency``, which also checks
-the rules), pairs per cycle to random cached blocks from eight hosts
-(``pair_throughput``), and pairs per cycle when eight hosts use the two-line
-CAS on one block (``pair_dcas_one_block``). Every existing target must still
-be met in the default build with LAM_PAIR on, and the ``target_*`` tests are
-to be run with pairs mixed in.
+No requirement gives a figure for pairs. The tests print the latency of an
+uncontended pair hit of each class (``pair_latency``, which also checks the
+rules), pairs per cycle to random cached blocks from eight hosts
+(``pair_throughput``), and applied pairs per cycle when eight hosts use the
+two-line CAS on one block (``pair_dcas_one_block``). The README gives the
+figures. The hit latency, hot line and stream targets are also run with
+pairs mixed in (``target_*_pairs``).
 
 Open points
 ~~~~~~~~~~~
 
-- Whether the pair grant fits in the Arbitrate cycle, or needs the request
-  formed a cycle ahead.
-- Whether 32 pair entries are enough for the throughput figures. A larger
-  table widens ``pair_entry``.
-- Whether a WRITE half with a full mask may skip its fill.
+- The pair grant is formed in the Arbitrate cycle. Full-engine synthesis
+  meets the clock with it, so it is not formed a cycle ahead.
+- A FETCH_ADD pair takes two slots in each slice (probe and final), so
+  pairs of fetching operations to cached blocks run at about half a pair
+  per cycle. We have not found whether 32 pair entries limit any other
+  figure.
+- A WRITE half with a full mask still reads its line on a miss.
 - A pair answered ``ST_RETRY`` has no bound on its retries while single
   traffic keeps its set locked. A half could raise the set hold at its second
   retry, which would need the port to know that a pair is sent again.
-- Whether the ID register's version changes with the release that brings
+- The ID register's version is to change with the release that brings
   pairs.
 
 Build options
