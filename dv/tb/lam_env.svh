@@ -164,10 +164,13 @@ class lam_env;
     line_t lines[$];
     bit opened[int unsigned];
 
+    // A host that drops copies on its own would send an EVICT after the
+    // quiesce, so that stops first.
     foreach (hosts[h]) begin
       hosts[h].rsp_stopped = 1'b0;
       hosts[h].rsp_credits = -1;
       hosts[h].bi_stopped = 1'b0;
+      hosts[h].evict_permille = 0;
     end
     mem.read_err_permille = 0;
     mem.write_err_permille = 0;
