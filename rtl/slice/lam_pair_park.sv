@@ -46,25 +46,6 @@ module lam_pair_park
   localparam int unsigned SETS = LAM_CACHE_LINES / CACHE_WAYS;
   localparam int unsigned SET_W = $clog2(SETS);
 
-  // Round-robin pick: the lowest request above the last grant, or else the
-  // lowest request.
-  function automatic logic [PAIR_IDX_W-1:0] pick(logic [PAIR_ENTRIES-1:0] request,
-                                                 logic [PAIR_IDX_W-1:0] last);
-    logic [PAIR_IDX_W-1:0] picked;
-    picked = '0;
-    for (int entry = PAIR_ENTRIES - 1; entry >= 0; entry--) begin
-      if (request[entry]) begin
-        picked = PAIR_IDX_W'(entry);
-      end
-    end
-    for (int entry = PAIR_ENTRIES - 1; entry >= 0; entry--) begin
-      if (request[entry] && (PAIR_IDX_W'(entry) > last)) begin
-        picked = PAIR_IDX_W'(entry);
-      end
-    end
-    return picked;
-  endfunction
-
   function automatic lam_pair_out_e out_of(lam_pair_cls_e cls);
     unique case (cls)
       PV_RETRY:   return PO_RETRY;
@@ -106,10 +87,19 @@ module lam_pair_park
   // PUSH TO THE READY FIFO
   logic push_valid;
   logic [PAIR_IDX_W-1:0] push_entry;
-  logic [PAIR_IDX_W-1:0] push_last_q;
+  logic [PAIR_ENTRIES-1:0] unused_push_grant;
 
-  assign push_valid = (pending_q != '0);
-  assign push_entry = pick(pending_q, push_last_q);
+  lam_rr_arb #(
+      .N(PAIR_ENTRIES)
+  ) push_arb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (pending_q),
+      .grant_enable(1'b1),
+      .grant_valid (push_valid),
+      .grant       (unused_push_grant),
+      .grant_index (push_entry)
+  );
 
   assign park_issue_ready_valid = push_valid;
   assign park_issue_ready = owner_q[push_entry];
@@ -127,7 +117,7 @@ module lam_pair_park
   logic withdraw_valid;
   logic withdraw_go;
   logic [PAIR_IDX_W-1:0] withdraw_entry;
-  logic [PAIR_IDX_W-1:0] withdraw_last_q;
+  logic [PAIR_ENTRIES-1:0] unused_withdraw_grant;
 
   always_comb begin
     for (int entry = 0; entry < PAIR_ENTRIES; entry++) begin
@@ -146,8 +136,17 @@ module lam_pair_park
   assign withdraw_request = set_held_q & parked_q & ~withdrawn_q;
   assign withdraw_go = withdraw_valid && !retire_park_valid;
 
-  assign withdraw_valid = (withdraw_request != '0);
-  assign withdraw_entry = pick(withdraw_request, withdraw_last_q);
+  lam_rr_arb #(
+      .N(PAIR_ENTRIES)
+  ) withdraw_arb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (withdraw_request),
+      .grant_enable(!retire_park_valid),
+      .grant_valid (withdraw_valid),
+      .grant       (unused_withdraw_grant),
+      .grant_index (withdraw_entry)
+  );
 
   // ENTRY UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -155,16 +154,12 @@ module lam_pair_park
       parked_q <= '0;
       withdrawn_q <= '0;
       pending_q <= '0;
-      push_last_q <= '0;
-      withdraw_last_q <= '0;
     end else begin
       if (push_valid) begin
         pending_q[push_entry] <= 1'b0;
-        push_last_q <= push_entry;
       end
       if (withdraw_go) begin
         withdrawn_q[withdraw_entry] <= 1'b1;
-        withdraw_last_q <= withdraw_entry;
       end
       if (probe_yes) begin
         parked_q[retire_park_entry] <= 1'b1;
