@@ -1565,8 +1565,6 @@ Open points
 - A pair answered ``ST_RETRY`` has no bound on its retries while single
   traffic keeps its set locked. A half could raise the set hold at its second
   retry, which would need the port to know that a pair is sent again.
-- The ID register's version is to change with the release that brings
-  pairs.
 
 Build options
 -------------

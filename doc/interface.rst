@@ -1996,7 +1996,7 @@ low), and a read returns the value in that cycle.
      - ID
      - RO
      - [31:8] 0x4C414D (ASCII "LAM"), [7:4] major and [3:0] minor version,
-       so 0x4C414D11 for version 1.1
+       so 0x4C414D12 for version 1.2
    * - 0x0004
      - BUILD
      - RO

@@ -407,7 +407,7 @@ package lam_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_COUNTERS = 16'h0200;  // 128 bytes a slice
   localparam logic [APB_ADDR_W-1:0] REG_EXTENT = 16'h8000;  // 4 bytes an extent
   localparam logic [3:0] LAM_VERSION_MAJOR = 4'd1;
-  localparam logic [3:0] LAM_VERSION_MINOR = 4'd1;
+  localparam logic [3:0] LAM_VERSION_MINOR = 4'd2;
   localparam logic [31:0] LAM_ID_VALUE = {24'h4C_414D, LAM_VERSION_MAJOR, LAM_VERSION_MINOR};
 
   // HELPERS

@@ -17,7 +17,7 @@
 #define LAM_REG_EXTENT         0x8000u
 
 /* ID: "LAM" in [31:8], version major in [7:4] and minor in [3:0] */
-#define LAM_ID_VALUE           0x4C414D11u
+#define LAM_ID_VALUE           0x4C414D12u
 #define LAM_ID_NAME(id)        ((id) >> 8)
 #define LAM_ID_NAME_VALUE      0x4C414Du
 #define LAM_ID_MAJOR(id)       (((id) >> 4) & 0xFu)

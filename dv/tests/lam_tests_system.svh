@@ -236,8 +236,8 @@ class registers_test extends lam_test;
     start();
 
     // identity and status
-    // ID of version 1.1
-    id = 32'h4C41_4D11;
+    // ID of version 1.2
+    id = 32'h4C41_4D12;
     build = {16'(cache_lines), 10'b0, 1'(lam_cfg_pkg::LAM_PAIR), 1'(back_invalidation), 1'(env.sb.cas128),
              1'(env.sb.ecc), 1'(env.sb.half), 1'(env.sb.combine)};
     expect_reg(REG_ID, id, "ID");
