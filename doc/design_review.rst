@@ -352,3 +352,18 @@ neither line.
        final slot unpins its way for the waiting miss.
      - Test ``pair_set_hold_withdraw`` (this case); the pair model with
        single misses in the shared set. *closed*
+   * - R22
+     - Extent E denies host 2. Host 2 sends a READ pair A on block K, and
+       host 0 then a READ pair B on K, granted after A. Both halves of A
+       fail their access check at intake. In slice 0 a burst of read
+       returns holds D0, so A's error slot waits in the error queue while
+       B's half hits and completes, and slice 0 records B before A while
+       slice 1 records A before B. A checker that holds a line at a half's
+       record until its partner's record appears deadlocks.
+     - Low (checker)
+     - None in the RTL: an intake-error half takes no lock entry and
+       changes nothing. The specification (Pair order) keeps the order
+       rule for pairs without intake errors and has a checker replay an
+       intake-error half alone.
+     - Test ``pair_error_order`` (this case, the order of pairs without
+       intake errors checked in both slices). *closed*

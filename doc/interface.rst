@@ -847,8 +847,8 @@ Ordering
    * - A pair, and any request or pair to either of its lines
      - Take effect in the order in which the arbiters granted them, and the
        two halves of a pair are granted in one cycle. Two pairs on one block
-       are in the same order in both slices (see Pair order under Two-line
-       operations)
+       without intake errors are in the same order in both slices (see Pair
+       order under Two-line operations)
    * - The two responses of a pair
      - Come in either order, and other responses of the host may come
        between them
@@ -1826,8 +1826,13 @@ Pair order
 
 Each slice takes in requests in grant order, and the two halves of a pair are
 granted in one cycle, so a pair takes its place in the lock orders of both
-lines at once. Two pairs on one block have their ``TR_OP`` records in the
-same order in both slices. More generally, the two slices' ``TR_OP`` records,
+lines at once. Two pairs on one block, neither with an intake error, have
+their ``TR_OP`` records in the same order in both slices. A half with an
+intake error takes no lock entry and leaves through its slice's error queue,
+so its record can come before or after the record of another pair's half on
+the same line. Such a pair changes neither line, and a checker replays each
+of its halves alone instead of holding the line for the other half. More
+generally, the two slices' ``TR_OP`` records,
 with the two records of each pair taken as one step, can be merged into one
 order that keeps the order of the records of each line and puts a request or
 pair whose
