@@ -174,38 +174,28 @@ module lam_lock
 
   // WAIT CONDITIONS
   // Each entry works out from its own flops whether its next owner must
-  // wait, so a route selects one bit by lock index and adds no logic after
-  // that select.
+  // wait for something other than a holder, and which holders a changing
+  // next owner would wait for. A route selects these by lock index and
+  // applies the unresponsive-host marks after the select, because the marks
+  // come in late from the register block and the select is 128 entries deep.
   //
   // An EVICT hands its line over at its own slot at D0, which removes its
   // host from the mask only at the clock edge. The wait of a handoff at D0
   // therefore leaves that host out already, so that a change right behind
-  // the last holder's EVICT goes ahead in that cycle. The EVICT's host comes
-  // from a request buffer read behind the ready head, too late for the
-  // entries, so each entry offers its sole live holder instead and the host
-  // is compared with it after the select.
+  // the last holder's EVICT goes ahead in that cycle.
   logic [ENTRIES-1:0] holders_live;  // an unmarked host holds the line
   logic [ENTRIES-1:0] next_wait;
-  logic [ENTRIES-1:0] sole_wait;  // only one live holder keeps the next owner waiting
-  logic [ENTRIES-1:0][HOST_W-1:0] sole_host;
+  logic [ENTRIES-1:0] other_wait;  // a BI, a recall or a reservation keeps the next owner waiting
+  logic [ENTRIES-1:0][NUM_HOSTS-1:0] change_holders;  // holders that a changing next owner waits for
 
   always_comb begin
     for (int lock = 0; lock < ENTRIES; lock++) begin
-      logic [NUM_HOSTS-1:0] live;
-      logic other_wait;
-      live = holders_q[lock] & ~csr_lock_unresp;
-      holders_live[lock] = live != '0;
-      other_wait = bi_q[lock] || recall_q[lock]
+      holders_live[lock] = (holders_q[lock] & ~csr_lock_unresp) != '0;
+      other_wait[lock] = bi_q[lock] || recall_q[lock]
           || ((next_q[lock].kind.cls == CL_READ_S) && reserve_q[lock]);
-      next_wait[lock] = other_wait
+      change_holders[lock] = changes_class(next_q[lock].kind.cls) ? holders_q[lock] : '0;
+      next_wait[lock] = other_wait[lock]
           || (changes_class(next_q[lock].kind.cls) && holders_live[lock]);
-      sole_wait[lock] = !other_wait && holders_live[lock] && ((live & (live - 1'b1)) == '0);
-      sole_host[lock] = '0;
-      for (int host = 0; host < NUM_HOSTS; host++) begin
-        if (live[host]) begin
-          sole_host[lock] |= HOST_W'(host);
-        end
-      end
     end
   end
 
@@ -369,16 +359,21 @@ module lam_lock
         && (intake_lock_reserve_lock == handoff_lock[port]) && (successor.kind.cls == CL_READ_S);
     assign granted_here = issue_lock_holder_valid && issue_lock_holder_add
         && (issue_lock_holder_lock == handoff_lock[port]) && changes_class(successor.kind.cls);
+    logic route_wait;
+
+    assign route_wait = other_wait[handoff_lock[port]]
+        || ((change_holders[handoff_lock[port]] & ~csr_lock_unresp) != '0);
     if (port == 0) begin : gen_evict_host
       logic evict_frees;
 
-      assign evict_frees = issue_lock_final_evict && sole_wait[handoff_lock[port]]
-          && (sole_host[handoff_lock[port]] == issue_lock_holder_host);
+      // The EVICT's host is the line's only live holder
+      assign evict_frees = issue_lock_final_evict && !other_wait[handoff_lock[port]]
+          && ((holders_q[handoff_lock[port]] & ~csr_lock_unresp)
+              == (NUM_HOSTS'(1) << issue_lock_holder_host));
       assign handoff_wait[port] = LAM_BI
-          && ((next_wait[handoff_lock[port]] && !evict_frees) || reserving_here || granted_here);
+          && ((route_wait && !evict_frees) || reserving_here || granted_here);
     end else begin : gen_release_wait
-      assign handoff_wait[port] = LAM_BI
-          && (next_wait[handoff_lock[port]] || reserving_here || granted_here);
+      assign handoff_wait[port] = LAM_BI && (route_wait || reserving_here || granted_here);
     end
     assign handoff_go[port] = handoff[port] && !handoff_wait[port];
     assign handoff_park[port] = handoff[port] && handoff_wait[port];
@@ -775,7 +770,7 @@ module lam_lock
         issue_lock_holder_valid, issue_lock_holder_add, issue_lock_holder_lock,
         issue_lock_holder_host, way_freed, way_line, holders_live, next_wait, handoff_park, hit_q,
         way_q, recall_slot_q, park_q, unpinned_q, unpin_go, unpin_lock_q, append_fresh,
-        issue_lock_final_evict, sole_wait, sole_host};
+        issue_lock_final_evict, other_wait, change_holders};
 
     assign hit_q = '0;
     assign way_q = '0;
