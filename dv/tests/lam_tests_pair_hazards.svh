@@ -1,0 +1,137 @@
+// TWO-LINE OPERATIONS: HAZARDS BETWEEN HALVES, HOLDS AND UPDATES
+
+// Random pairs and single requests on sixteen blocks of one cache set, so
+// that halves park, ways run short, single misses hold the set and parked
+// halves withdraw, while hosts keep copies and answer BIs late and the
+// extent of half the blocks is written again and again, taking a host out
+// and back. Every response is checked by the scoreboard. A run with
+// +slow=<cycles> draws memory latencies and BI answers up to that many
+// cycles, which keeps halves parked for longer.
+class pair_hazard_stress_test extends lam_pair_random_base;
+  localparam int unsigned PerHost = 200;
+  localparam int unsigned ExtentWrites = 10;
+
+  int unsigned slow_memory;
+
+  virtual task run();
+    bit go;
+    bit traffic_done = 1'b0;
+    bit writes_done = 1'b0;
+    begin_pair_run(go);
+    if (!go) return;
+    open_extents(1);
+    choose_blocks();
+    for (int i = 0; i < 4; i++) begin
+      line_t block = make_line(0, int'(blocks[0][5:1]), 16'h5400 + 64 * i, 1);
+      blocks.push_back(block);
+      lines.push_back(half_line(block, 0));
+      lines.push_back(half_line(block, 1));
+    end
+    weight_pair = 40;
+    weight_other = 40;
+    weight_error = 1;
+    weight_read_s = back_invalidation ? 15 : 0;
+    weight_evict = back_invalidation ? 4 : 0;
+    weight_flush = 2;
+    gap_max = 2;
+    ecc_permille = 20;
+    if (back_invalidation) hosts_share();
+    backpressure(900, 900);
+    env.mem.read_err_permille = 5;
+    env.mem.write_err_permille = 5;
+    if ($value$plusargs("slow=%d", slow_memory)) begin
+      env.mem.latency_max = slow_memory;
+      foreach (env.hosts[h]) env.hosts[h].ack_delay_max = slow_memory / 2;
+    end
+    flip_bits();
+    fork
+      begin
+        for (int i = 0; i < ExtentWrites && !traffic_done; i++) begin
+          wait_cycles($urandom_range(400, 100));
+          env.set_extent(1, i % 3 == 1 ? 8'hFB : 8'hFF, 1'b1);
+        end
+        env.set_extent(1, 8'hFF, 1'b1);
+        writes_done = 1'b1;
+      end
+    join_none
+    random_pairs(PerHost);
+    wait_quiet();
+    traffic_done = 1'b1;
+    wait (writes_done);
+    ecc_permille = 0;
+    wait_quiet();
+    $display("pair_hazard_stress: %0d code words flipped", flip_count);
+    check_pair_counts("pair_hazard_stress");
+  endtask
+endclass
+
+// Two READ pairs on one block in an extent that denies host 2: pair A of
+// host 2, which both slices answer ST_ACCESS_ERR, and then pair B of host 0.
+// In slice 0 a burst of read returns holds D0 while request-error slots of
+// other hosts queue up, so that A's error slot there waits behind them while
+// B's READ hit does not. The specification puts the TR_OP records of two
+// pairs on one block in the same order in both slices, and the test compares
+// the orders over a sweep of the pairs' start.
+class pair_error_order_test extends lam_pair_review_base;
+  localparam int unsigned Extent = 1;
+  localparam int unsigned Latency = 60;
+  localparam int unsigned Reads = 16;
+  localparam int unsigned Errors = 6;
+  localparam int unsigned Offsets = 24;
+
+  virtual task run();
+    bit go;
+    int unsigned reversed = 0;
+    begin_pair_run(go);
+    if (!go) return;
+    env.set_extent(Extent, 8'hFB, 1'b1);
+    for (int offset = 0; offset < Offsets; offset++) begin
+      line_t block = make_line(0, next_set(), next_index++, Extent);
+      lam_pair_probe first;
+      lam_pair_probe second;
+      longint unsigned begin_cycle;
+      bit ahead[NUM_SLICES];
+
+      cache('{half_line(block, 0), half_line(block, 1)});
+      set_latency(Latency);
+      begin_cycle = now() + 2;
+      for (int i = 0; i < Reads; i++)
+        void'(issue_at(3 + i % 5, read_req(make_line(0, next_set(), next_index++, Extent)), begin_cycle + i / 5));
+      for (int i = 0; i < Errors; i++) begin
+        lam_host_req_t req = fetch_add_req(make_line(0, next_set(), next_index++, Extent), 0, 1, ET_S64);
+        req.addr[2:0] = 3'd4;
+        void'(issue_at(1, req, begin_cycle + Latency - 4 + i));
+      end
+      wait_cycles(int'(begin_cycle + Latency + offset - now()));
+      first = issue_pair(2, pair_read(block));
+      second = issue_pair(0, pair_read(block), 2);
+      wait_pair(first);
+      wait_pair(second);
+      wait_quiet();
+      env.mem.latency_min = 27;
+      env.mem.latency_max = 50;
+      expect_pair(first, ST_ACCESS_ERR, ST_ACCESS_ERR, 0, "denied host");
+      expect_pair(second, ST_OK, ST_OK, 1, "allowed host");
+      foreach (ahead[h]) begin
+        check(first.half[h].rec.seq < second.half[h].rec.seq,
+              $sformatf("offset %0d: slice %0d took pair B in ahead of pair A", offset, h));
+        ahead[h] = first.half[h].trace_cycle < second.half[h].trace_cycle;
+      end
+      $display("pair_error_order: offset %0d, TR_OP of A at %0d and %0d, of B at %0d and %0d", offset,
+               first.half[0].trace_cycle, first.half[1].trace_cycle, second.half[0].trace_cycle,
+               second.half[1].trace_cycle);
+      if (ahead[0] != ahead[1]) reversed++;
+    end
+    check(reversed == 0, $sformatf("%0d of %0d blocks had the TR_OP records of their two pairs in opposite orders",
+                                   reversed, Offsets));
+    check_pair_counts("pair_error_order");
+  endtask
+endclass
+
+function automatic lam_test create_pair_hazard_test(string name);
+  case (name)
+    "pair_hazard_stress": begin pair_hazard_stress_test t = new(); return t; end
+    "pair_error_order": begin pair_error_order_test t = new(); return t; end
+    default: return null;
+  endcase
+endfunction
