@@ -132,10 +132,53 @@ class pair_error_order_test extends lam_pair_review_base;
   endtask
 endclass
 
+// A CAS pair on block K whose line in slice 0 misses, while seven hosts
+// send READ misses to other lines of K's cache set in slice 0, one a cycle.
+// Slice 0's set has free ways throughout, because READ misses allocate none,
+// but every lookup of the set at intake holds off the victim choice of the
+// half's miss. ST_RETRY is the status of a half that met a full cache set,
+// so the pair must be applied. The stream's start is swept.
+class pair_way_wait_free_set_test extends lam_pair_review_base;
+  localparam int unsigned PerHost = 24;
+  localparam int unsigned Offsets = 6;
+
+  virtual task run();
+    bit go;
+    int unsigned retried_count = 0;
+    begin_pair_run(go);
+    if (!go) return;
+    for (int offset = 0; offset < Offsets; offset++) begin
+      int unsigned set = next_set();
+      line_t block = fresh_block(set);
+      logic [63:0] values[NUM_SLICES];
+      lam_probe reads[$];
+      lam_pair_probe pair;
+
+      learn(block, values);
+      cache('{half_line(block, 1)});
+      set_latency(30);
+      for (int h = 1; h < NUM_HOSTS; h++)
+        for (int i = 0; i < PerHost; i++) reads.push_back(issue(h, read_req(fresh_line(0, set))));
+      pair = issue_pair(0, matching_cas(block, values), 2 * offset);
+      wait_pair(pair, 4 * WATCHDOG_CYCLES);
+      wait_probes(reads, 4 * WATCHDOG_CYCLES);
+      wait_quiet();
+      env.mem.latency_min = 27;
+      env.mem.latency_max = 50;
+      if (pair.half[0].rsp.status == ST_RETRY) retried_count++;
+      $display("pair_way_wait_free_set: offset %0d, pair answered %s and %s", offset, pair.half[0].rsp.status.name(),
+               pair.half[1].rsp.status.name());
+      expect_pair(pair, ST_OK, ST_OK, 1, $sformatf("offset %0d, free ways in the set", offset));
+    end
+    check_pair_counts("pair_way_wait_free_set");
+  endtask
+endclass
+
 function automatic lam_test create_pair_hazard_test(string name);
   case (name)
     "pair_hazard_stress": begin pair_hazard_stress_test t = new(); return t; end
     "pair_error_order": begin pair_error_order_test t = new(); return t; end
+    "pair_way_wait_free_set": begin pair_way_wait_free_set_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
