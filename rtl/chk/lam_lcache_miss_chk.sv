@@ -10,6 +10,7 @@ module lam_lcache_miss_chk
     input logic       m2_valid_q,
     input lam_miss_t  m2_q,
     input logic       no_way,
+    input logic       tag_miss_victim_valid,
     input logic       pair_leave,
     input logic       retry,
     input lam_miss_t  retry_entry,
@@ -26,15 +27,17 @@ module lam_lcache_miss_chk
   default disable iff (!rst_n);
 
   // PAIR HALVES
-  // A pair half's way wait ends without a set hold, and it leaves without a line.
-  pair_raises_no_hold_a :
-  assert property (hold_raise |-> !m2_q.kind.pair);
+  // A pair half holds its set only while a way of it is free, and it leaves
+  // without a line only when none is.
+  pair_holds_free_set_a :
+  assert property (hold_raise && m2_q.kind.pair |-> tag_miss_victim_valid);
 
-  pair_never_held_a :
-  assert property (retry |-> !(retry_entry.held && retry_entry.kind.pair));
+  pair_leaves_full_set_a :
+  assert property (pair_leave |-> !tag_miss_victim_valid);
 
   pair_leaves_once_a :
-  assert property (pair_leave |-> m2_valid_q && no_way && m2_q.kind.pair && !retry && !want_ready);
+  assert property (pair_leave |-> m2_valid_q && no_way && m2_q.kind.pair && !retry && !want_ready
+      && !hold_raise);
 
   pair_leaves_without_line_a :
   assert property (pair_leave |-> miss_issue_ready_valid && !miss_issue_ready.owner.cached
@@ -57,6 +60,7 @@ bind lam_lcache_miss lam_lcache_miss_chk miss_chk (
     .m2_valid_q            (m2_valid_q),
     .m2_q                  (m2_q),
     .no_way                (no_way),
+    .tag_miss_victim_valid (tag_miss_victim_valid),
     .pair_leave            (pair_leave),
     .retry                 (retry),
     .retry_entry           (retry_entry),

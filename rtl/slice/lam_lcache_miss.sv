@@ -238,14 +238,16 @@ module lam_lcache_miss
     end
   end
 
-  // A pair half whose way wait ends holds no set. It leaves for the ready
-  // FIFO without a line, and its probe votes for a retry.
+  // A pair half whose way wait ends with every way of its set taken leaves
+  // for the ready FIFO without a line, and its probe votes for a retry. If a
+  // way is free and only intake's lookups of the set held it off, the half
+  // holds the set as a single miss does instead, which stops those lookups.
   logic [STAMP_W-1:0] waited;
   logic wait_over;
 
   assign waited = now_q - m2_q.stamp;
   assign wait_over = m2_q.waiting && (waited >= STAMP_W'(SET_HOLD_CYCLES));
-  assign pair_leave = no_way && m2_q.kind.pair && wait_over;
+  assign pair_leave = no_way && m2_q.kind.pair && wait_over && !tag_miss_victim_valid;
 
   assign m2_done = want_ready || pair_leave || (want_read && ar_free)
       || (want_evict && evict_space);
@@ -257,7 +259,7 @@ module lam_lcache_miss
       if (!m2_q.waiting) begin
         retry_entry.waiting = 1'b1;
         retry_entry.stamp   = now_q;
-      end else if (wait_over && !m2_q.kind.pair) begin
+      end else if (wait_over && !pair_leave) begin
         retry_entry.held = 1'b1;
       end
     end
@@ -344,7 +346,7 @@ module lam_lcache_miss
   logic hold_raise;
   logic hold_drop;
 
-  assign hold_raise = no_way && retry_entry.held;
+  assign hold_raise = no_way && retry_entry.held && !pair_leave;
   assign hold_drop  = m2_done && m2_q.held;
 
   always_ff @(posedge clk or negedge rst_n) begin
