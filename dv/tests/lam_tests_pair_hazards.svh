@@ -137,16 +137,19 @@ endclass
 // Slice 0's set has free ways throughout, because READ misses allocate none,
 // but every lookup of the set at intake holds off the victim choice of the
 // half's miss. ST_RETRY is the status of a half that met a full cache set,
-// so the pair must be applied. The stream's start is swept.
+// so the pair must be applied. The stream's start is swept, and slice 0's
+// set hold counter must show that the half's wait ran its full length.
 class pair_way_wait_free_set_test extends lam_pair_review_base;
   localparam int unsigned PerHost = 24;
   localparam int unsigned Offsets = 6;
 
   virtual task run();
     bit go;
-    int unsigned retried_count = 0;
+    logic [APB_DATA_W-1:0] holds_before[NUM_SLICES];
+    logic [APB_DATA_W-1:0] holds_after[NUM_SLICES];
     begin_pair_run(go);
     if (!go) return;
+    counters(SetHoldCounter, holds_before);
     for (int offset = 0; offset < Offsets; offset++) begin
       int unsigned set = next_set();
       line_t block = fresh_block(set);
@@ -165,11 +168,13 @@ class pair_way_wait_free_set_test extends lam_pair_review_base;
       wait_quiet();
       env.mem.latency_min = 27;
       env.mem.latency_max = 50;
-      if (pair.half[0].rsp.status == ST_RETRY) retried_count++;
       $display("pair_way_wait_free_set: offset %0d, pair answered %s and %s", offset, pair.half[0].rsp.status.name(),
                pair.half[1].rsp.status.name());
       expect_pair(pair, ST_OK, ST_OK, 1, $sformatf("offset %0d, free ways in the set", offset));
     end
+    counters(SetHoldCounter, holds_after);
+    $display("pair_way_wait_free_set: %0d set holds in slice 0", holds_after[0] - holds_before[0]);
+    check(holds_after[0] != holds_before[0], "no set hold in slice 0, so no wait ran its full length");
     check_pair_counts("pair_way_wait_free_set");
   endtask
 endclass
