@@ -1446,11 +1446,15 @@ WRITE half reads the line even with a full mask, to keep one path.
 Parked halves keep their ways pinned, so halves of pairs in one cache set can
 each wait for a way that a parked half of another pair holds, crosswise in
 the two slices. lam_lcache_miss counts the wait of each miss for the set
-hold. For a half, the end of the count (64 cycles) removes the owner from
-the miss queue and sends it to the ready FIFO with no line, instead of
-raising the hold. Its probe then votes for a retry, the pair fails with no
-change, and its parked partner's final slot releases its lock and way (case
-R16). A half whose pair was decided before its probe still probes, because
+hold. For a half, the end of the count (64 cycles) at an attempt that finds
+no way it could take removes the owner from the miss queue and sends it to
+the ready FIFO with no line, instead of raising the hold. Its probe then
+votes for a retry, the pair fails with no change, and its parked partner's
+final slot releases its lock and way (case R16). A half whose set has a free
+way but whose attempts meet intake's lookups of the same set raises the hold
+like a single miss, which stops those lookups, and takes the way at a later
+attempt. If the set fills first, its next attempt leaves as above and drops
+the hold (case R23). A half whose pair was decided before its probe still probes, because
 its way wait already bounds how long it can hold the miss queue.
 
 While a single miss holds a cache set, the park unit compares the cache set

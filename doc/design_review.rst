@@ -258,6 +258,8 @@ RTL was written, and each row gives the fix that the design now has (see
 "Lamprey-AMO microarchitecture", section "Two-line atomics"). Case R21 was
 found while the specification of that design was written, and the pair model
 found the same case (Q4 in "Protocol model check", section "Pair model").
+Cases R22 and R23 were found in a reading of the pair RTL before release
+1.2.
 The pair model holds with every fix below, and without the fixes of R16, R17
 and R21 it deadlocks (cases Q1, Q2 and Q4 there). The RTL of two-line atomics
 now has every fix, and each case is *closed* by the tests named in its row,
@@ -367,3 +369,19 @@ neither line.
        intake-error half alone.
      - Test ``pair_error_order`` (this case, the order of pairs without
        intake errors checked in both slices). *closed*
+   * - R23
+     - Block K maps to cache set S, its line 1 is cached and line 0 is not.
+       Seven hosts stream READ misses to other lines of S in slice 0, which
+       allocate no way, so every way of S stays free. A CAS pair on K
+       misses in slice 0, and each of its attempts meets intake looking up
+       S in the same cycle. After 64 cycles the half leaves with no line,
+       and the pair is answered ``ST_RETRY`` every time it is sent while
+       the stream lasts.
+     - Medium (livelock of one pair)
+     - A half leaves for a retry only at an attempt that finds no way it
+       could take. If a way is free, the half raises the set hold as a
+       single miss does, and drops it once it has its way or, if the set
+       fills first, when it leaves.
+     - Test ``pair_way_wait_free_set`` (this case, six start offsets, each
+       pair applied with a set hold raised); R16 and R21's tests with the
+       fix. *closed*

@@ -1057,13 +1057,16 @@ Intake-error requests neither take a lock entry nor touch the tree. If
 one of them holds no line, the lowest-numbered such way is taken. Otherwise
 the tree is followed from node 0, and at each node the side that the node
 points to is taken unless that side holds no candidate way. A miss that finds
-no candidate waits and tries again, with no record. Once it has waited 64
-cycles, a single request raises a hold on its cache set (counted in
-``set_hold``), and the arbiter grants no request or pair to that set until the
-miss has its way. A half of a pair that has waited as long raises no hold. It
-stops waiting and votes for a retry, and while a hold is raised, the halves of
-pairs in that set that wait for their decisions withdraw (see Two-line
-operations). A Dirty or Accumulating victim is written back (``TR_WRITEBACK``
+no candidate waits and tries again, with no record. A miss also waits while
+intake looks up a line of its set in the same cycle, because that lookup may
+be about to lock one of the ways. Once it has waited 64 cycles, a single
+request raises a hold on its cache set (counted in ``set_hold``), and the
+arbiter grants no request or pair to that set until the miss has its way. A
+half of a pair that has waited as long and finds no candidate raises no hold.
+It stops waiting and votes for a retry. A half that finds a candidate but is
+still kept from it by intake's lookups raises the hold as a single request
+does. While a hold is raised, the halves of pairs in that set that wait for
+their decisions withdraw (see Two-line operations). A Dirty or Accumulating victim is written back (``TR_WRITEBACK``
 with op 0) and a Clean one is dropped without a record.
 
 Victims are predictable from these rules when requests are sent one at a

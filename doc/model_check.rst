@@ -801,7 +801,9 @@ What it leaves out
 * The ready FIFO and the data pipeline. A ready owner may issue at any time, and
   a slot takes effect at issue.
 * Victim choice among several ways and sets, Evicting and Filling states, write
-  slots and memory errors other than a pair half's fill. The message model
+  slots and memory errors other than a pair half's fill. Intake's lookups of a
+  set never keep a miss from a free way, so a half's set hold (case R23 of
+  the design review) is not modelled. The message model
   covers them. With one way per slice, two pairs on different blocks never
   hold ways in one slice at once.
 * Real-time order. Every request is sent before the first is admitted, so no
