@@ -181,11 +181,11 @@ module lam_lcache_issue_formal
   // Only a WRITE or fetching half has the pair kind, and it is never a
   // poison rewrite. Its fill comes back as a fill, not as READ data.
   always_comb begin
-    if (dut.ready_head.owner.kind.pair) begin
+    if (dut.sel_ready && dut.ready_head.owner.kind.pair) begin
       assume (dut.ready_head.owner.kind.cls inside {CL_WRITE, CL_FETCH});
       assume (!dut.ready_head.poison_wb);
     end
-    if (dut.ret_ctx.req_kind.pair) begin
+    if (dut.sel_ret && dut.ret_ctx.req_kind.pair) begin
       assume (dut.ret_ctx.req_kind.cls inside {CL_WRITE, CL_FETCH});
       assume (dut.ret_ctx.kind == RD_FILL);
     end

@@ -135,14 +135,17 @@ module lam_sarb_formal
 
   // ENVIRONMENT
   // A head with the pair mark is a pair half, and a head with the pair bit
-  // but no pair mark carries the error mark, as the host ports make them.
+  // but no pair mark carries the error mark, as the host ports make them
+  // (head_pair_marks_a and head_pair_bit_marked_a in simulation).
   always_comb begin
     if (rst_n) begin
       for (int host = 0; host < HOSTS; host++) begin
         for (int slice = 0; slice < NUM_SLICES; slice++) begin
-          if (head_pair[host][slice]) begin
+          if (head_valid[host][slice] && head_pair[host][slice]) begin
             assume (head_req[host][slice].pair && !head_pair_err[host][slice]);
-          end else if (head_req[host][slice].pair) begin
+          end
+          if (head_valid[host][slice] && head_req[host][slice].pair && !head_pair[host][slice])
+          begin
             assume (head_pair_err[host][slice]);
           end
         end

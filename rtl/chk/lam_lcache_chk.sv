@@ -173,7 +173,9 @@ module lam_lcache_pipe_chk
     input lam_alu_ctl_t             pipe_alu_ctl_d3,
     input lam_cline_t               pipe_alu_line_d3,
     input lam_cline_t               alu_pipe_line_d3,
+    input logic         [DATA_W-1:0] pipe_alu_data_d3,
     input logic                     cache_write,
+    input lam_cline_t               line_d7_q,
     input logic                     pipe_intake_rewrite_next
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -196,6 +198,32 @@ module lam_lcache_pipe_chk
   probe_answer_keeps_line_a :
   assert property (keeps_line_d3 && pipe_alu_valid_d3 |->
       (alu_pipe_line_d3 == pipe_alu_line_d3) && (pipe_alu_ctl_d3.op inside {OP_READ, OP_CAS}));
+
+  probe_answer_alu_control_a :
+  assert property (keeps_line_d3 && pipe_alu_valid_d3 |->
+      (pipe_alu_ctl_d3.op inside {OP_READ, OP_CAS}) && !pipe_alu_ctl_d3.fold
+      && !pipe_alu_ctl_d3.combine && ((pipe_alu_ctl_d3.op != OP_CAS)
+      || (pipe_alu_data_d3[DATA_W-1:DATA_W/2] == pipe_alu_data_d3[DATA_W/2-1:0])));
+
+  // The line given to the ALU at D3 is the one written back at D7.
+  logic       [7:4] sent_q;
+  lam_cline_t [7:4] sent_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= '0;
+    end else begin
+      sent_q <= {sent_q[6:4], keeps_line_d3 && pipe_alu_valid_d3};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sent_line_q <= {sent_line_q[6:4], pipe_alu_line_d3};
+  end
+
+  probe_answer_writes_read_line_a :
+  assert property (valid_q[7] && (slot_q[7].probe || slot_q[7].answer) && cache_write
+      |-> sent_q[7] && (line_d7_q == sent_line_q[7]));
 
   probe_answer_single_stage_a :
   assert property (keeps_line_d3 |-> !(pipe_alu_ctl_d3.op inside {OP_FETCH_FADD, OP_FADD_P})
@@ -232,7 +260,9 @@ bind lam_lcache_pipe lam_lcache_pipe_chk lcache_pipe_chk (
     .pipe_alu_ctl_d3         (pipe_alu_ctl_d3),
     .pipe_alu_line_d3        (pipe_alu_line_d3),
     .alu_pipe_line_d3        (alu_pipe_line_d3),
+    .pipe_alu_data_d3        (pipe_alu_data_d3),
     .cache_write             (cache_write),
+    .line_d7_q               (line_d7_q),
     .pipe_intake_rewrite_next(pipe_intake_rewrite_next)
 );
 
@@ -250,6 +280,7 @@ module lam_lcache_retire_chk
     input lam_req_info_t                  pipe_retire_info_d7,
     input logic                           pipe_tag_flags_valid,
     input logic                           pipe_rbuf_wr_valid,
+    input logic                           lcache_mreq_wr_data_valid,
     input logic                           pipe_rbuf_done_valid,
     input logic                           pipe_resp_valid,
     input lam_slice_rsp_t                 pipe_resp,
@@ -344,6 +375,9 @@ module lam_lcache_retire_chk
   answer_keeps_flags_a :
   assert property (answer |-> !pipe_tag_flags_valid && !pipe_rbuf_wr_valid);
 
+  probe_answer_no_memory_write_a :
+  assert property (probe || answer |-> !lcache_mreq_wr_data_valid);
+
   answer_response_a :
   assert property (answer |-> pipe_resp_valid && !pipe_resp.rsp.applied && !pipe_resp.rsp.match
       && (pipe_resp.rsp.flags == '0) && pipe_resp.rsp.pair);
@@ -367,6 +401,7 @@ bind lam_lcache_retire lam_lcache_retire_chk lcache_retire_chk (
     .pipe_retire_info_d7    (pipe_retire_info_d7),
     .pipe_tag_flags_valid   (pipe_tag_flags_valid),
     .pipe_rbuf_wr_valid     (pipe_rbuf_wr_valid),
+    .lcache_mreq_wr_data_valid(lcache_mreq_wr_data_valid),
     .pipe_rbuf_done_valid   (pipe_rbuf_done_valid),
     .pipe_resp_valid        (pipe_resp_valid),
     .pipe_resp              (pipe_resp),
@@ -378,4 +413,114 @@ bind lam_lcache_retire lam_lcache_retire_chk lcache_retire_chk (
     .retire_park_final      (retire_park_final),
     .retire_pair_final_valid(retire_pair_final_valid),
     .retire_pair_final_entry(retire_pair_final_entry)
+);
+
+// Assertions for the slots of pair halves in lam_lcache_issue, bound into every instance.
+module lam_lcache_issue_pair_chk
+  import lam_pkg::*;
+  import lam_lcache_pkg::*;
+(
+    // Whole records come in, and only some of their fields are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic            clk,
+    input logic            rst_n,
+    input logic            sel_ready,
+    input logic            sel_ret,
+    input lam_ready_t      ready_head,
+    input lam_rd_ctx_t     ret_ctx,
+    input logic            rbuf_issue_decided,
+    input logic            rbuf_issue_applied,
+    input lam_pair_out_e   rbuf_issue_pair_out,
+    input lam_tag_info_t   tag_issue_info,
+    input logic            issue_pipe_valid,
+    input lam_slot_t       issue_pipe_slot,
+    input logic            issue_tag_update_valid,
+    input lam_tag_update_t issue_tag_update,
+    input logic            issue_tag_hosts_valid,
+    input lam_tag_hosts_t  issue_tag_hosts,
+    input logic            issue_lock_final_valid,
+    input logic            lcache_mreq_wr_alloc_valid
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  lam_slot_t slot;
+  logic half;  // slot of a WRITE or fetching half
+  logic applied;  // the half's pair is decided applied
+  logic keeps;  // probe or answer
+
+  assign slot = issue_pipe_slot;
+  assign half = issue_pipe_valid && slot.req_kind.pair;
+  assign applied = rbuf_issue_decided && rbuf_issue_applied;
+  assign keeps = issue_pipe_valid && (slot.probe || slot.answer);
+
+  // WHAT A HALF IS
+  half_head_changes_a :
+  assert property (sel_ready && ready_head.owner.kind.pair |-> !ready_head.poison_wb
+      && (ready_head.owner.kind.cls inside {CL_WRITE, CL_FETCH}));
+
+  half_return_is_fill_a :
+  assert property (sel_ret && ret_ctx.req_kind.pair |-> (ret_ctx.kind == RD_FILL)
+      && (ret_ctx.req_kind.cls inside {CL_WRITE, CL_FETCH}));
+
+  probe_answer_form_a :
+  assert property (keeps |-> half && !(slot.probe && slot.answer)
+      && (slot.kind inside {SLOT_OP, SLOT_READ_RET, SLOT_DROP})
+      && ((slot.kind != SLOT_DROP) || !slot.writes_entry));
+
+  // NO CHANGE BEFORE AN APPLIED DECISION
+  unapplied_half_keeps_line_a :
+  assert property (half && !applied |-> (keeps || (slot.kind == SLOT_FOLD)) && !slot.applied
+      && !lcache_mreq_wr_alloc_valid);
+
+  probe_answer_keep_state_a :
+  assert property (keeps && (slot.kind != SLOT_READ_RET) |-> !issue_tag_update_valid
+      && !issue_tag_hosts_valid);
+
+  fill_probe_state_a :
+  assert property (half && (slot.kind == SLOT_READ_RET) |-> slot.probe && issue_tag_update_valid
+      && !issue_tag_update.retag && (issue_tag_update.state == CS_DIRTY)
+      && (issue_tag_update.fmt == ACC_NONE) && (issue_tag_update.poison == slot.poison)
+      && issue_tag_hosts_valid && issue_tag_hosts.clear && (issue_tag_hosts.set == '0));
+
+  half_fold_keeps_state_a :
+  assert property (half && (slot.kind == SLOT_FOLD) |-> issue_tag_update_valid
+      && (issue_tag_update.state == CS_FOLDING) && (issue_tag_update.fmt == tag_issue_info.fmt)
+      && (issue_tag_update.poison == tag_issue_info.poison) && !issue_tag_update.retag
+      && !issue_tag_hosts_valid && !issue_lock_final_valid);
+
+  // FINAL SLOT ONLY ONCE DECIDED
+  half_final_after_decision_a :
+  assert property (half && !rbuf_issue_decided |-> !issue_lock_final_valid && !slot.answer
+      && !slot.applied);
+
+  answer_outcome_a :
+  assert property (half && slot.answer |-> issue_lock_final_valid
+      && (slot.pair_out == rbuf_issue_pair_out));
+
+endmodule
+
+bind lam_lcache_issue lam_lcache_issue_pair_chk issue_pair_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .sel_ready                 (sel_ready),
+    .sel_ret                   (sel_ret),
+    .ready_head                (ready_head),
+    .ret_ctx                   (ret_ctx),
+    .rbuf_issue_decided        (rbuf_issue_decided),
+    .rbuf_issue_applied        (rbuf_issue_applied),
+    .rbuf_issue_pair_out       (rbuf_issue_pair_out),
+    .tag_issue_info            (tag_issue_info),
+    .issue_pipe_valid          (issue_pipe_valid),
+    .issue_pipe_slot           (issue_pipe_slot),
+    .issue_tag_update_valid    (issue_tag_update_valid),
+    .issue_tag_update          (issue_tag_update),
+    .issue_tag_hosts_valid     (issue_tag_hosts_valid),
+    .issue_tag_hosts           (issue_tag_hosts),
+    .issue_lock_final_valid    (issue_lock_final_valid),
+    .lcache_mreq_wr_alloc_valid(lcache_mreq_wr_alloc_valid)
 );

@@ -23,6 +23,7 @@ module lam_pair_park_chk
     input lam_owner_t                        park_issue_ready,
     input logic                              park_rbuf_decided_valid,
     input logic           [  RBUF_IDX_W-1:0] park_rbuf_decided_idx,
+    input logic                              park_rbuf_applied,
     input logic                              push_valid,
     input logic           [  PAIR_IDX_W-1:0] push_entry,
     input logic                              withdraw_go,
@@ -103,6 +104,37 @@ module lam_pair_park_chk
   assert property (park_issue_ready_valid |-> park_rbuf_decided_valid
       && (park_rbuf_decided_idx == park_issue_ready.rbuf) && park_issue_ready.kind.pair);
 
+  // FINAL SLOT AFTER THE DECISION
+  // Per entry, from the ports: a yes vote waits for its decision, and an
+  // applied decision is the only way to an applied final slot.
+  logic [PAIR_ENTRIES-1:0] waiting_q;
+  logic [PAIR_ENTRIES-1:0] applied_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+      applied_q <= '0;
+    end else begin
+      if (issue_park_valid) begin
+        applied_q[issue_park_entry] <= 1'b0;
+      end
+      if (retire_park_valid && !retire_park_final && (retire_park_vote.vote == PV_YES)) begin
+        waiting_q[retire_park_entry] <= 1'b1;
+      end
+      if (pair_slice_dec_valid) begin
+        waiting_q[pair_slice_dec.entry] <= 1'b0;
+        applied_q[pair_slice_dec.entry] <= pair_slice_dec.applied;
+      end
+    end
+  end
+
+  parked_waits_decision_a :
+  assert property (park_issue_ready_valid |-> !waiting_q[push_entry]
+      && !(retire_park_valid && (retire_park_entry == push_entry)));
+
+  applied_after_decision_a :
+  assert property (park_rbuf_decided_valid && park_rbuf_applied |-> applied_q[push_entry]);
+
   // WITHDRAWALS
   withdraw_parked_once_a :
   assert property (withdraw_go |-> parked_q[withdraw_entry] && !withdrawn_q[withdraw_entry]);
@@ -154,6 +186,7 @@ bind lam_pair_park lam_pair_park_chk park_chk (
     .park_issue_ready       (park_issue_ready),
     .park_rbuf_decided_valid(park_rbuf_decided_valid),
     .park_rbuf_decided_idx  (park_rbuf_decided_idx),
+    .park_rbuf_applied      (park_rbuf_applied),
     .push_valid             (push_valid),
     .push_entry             (push_entry),
     .withdraw_go            (withdraw_go),

@@ -191,6 +191,93 @@ module lam_sarb_chk
   pairs_take_turns_a :
   assert property (sarb_pair_take && $past(sarb_pair_take) |-> single_grantable == '0);
 
+  // PAIR ORDER
+  // A pair cycle loads the halves into both Arbitrate registers at once.
+  // Pairs are numbered in admission order, and each slice must take its
+  // halves in that order with their host and entry, so the two slices take
+  // them in the same order. Only an admitted half reaches a slice with pair
+  // set and no error mark.
+  logic [NUM_HOSTS-1:0]                 pair_host;
+  logic [   HOST_W-1:0]                 pair_host_index;
+  logic [NUM_SLICES-1:0]                half_taken;
+  logic [          5:0]                 admitted_q;
+  logic [NUM_SLICES-1:0][5:0]           taken_q;
+  logic [NUM_SLICES-1:0]                half_q;
+  logic [NUM_SLICES-1:0][5:0]           number_q;
+  logic [NUM_SLICES-1:0][HOST_W-1:0]    host_q;
+  logic [NUM_SLICES-1:0][PAIR_IDX_W-1:0] entry_q;
+
+  always_comb begin
+    pair_host_index = '0;
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      pair_host[host] = grant[0][host] && grant[1][host];
+      if (pair_host[host]) begin
+        pair_host_index = HOST_W'(host);
+      end
+    end
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      half_taken[slice] = sarb_slice_valid[slice] && slice_sarb_ready[slice] && half_q[slice];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admitted_q <= '0;
+      taken_q    <= '0;
+      half_q     <= '0;
+      number_q   <= '0;
+      host_q     <= '0;
+      entry_q    <= '0;
+    end else begin
+      if (sarb_pair_take) begin
+        admitted_q <= admitted_q + 1'b1;
+      end
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        if (half_taken[slice]) begin
+          taken_q[slice] <= taken_q[slice] + 1'b1;
+        end
+        if (take[slice]) begin
+          half_q[slice]   <= sarb_pair_take;
+          number_q[slice] <= admitted_q;
+          host_q[slice]   <= pair_host_index;
+          entry_q[slice]  <= pair_sarb_entry;
+        end
+      end
+    end
+  end
+
+  pair_loads_both_a :
+  assert property (sarb_pair_take |-> take == '1);
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_order_slice
+    pair_order_a :
+    assert property (half_taken[slice] |-> number_q[slice] == taken_q[slice]);
+
+    pair_half_marked_a :
+    assert property (sarb_slice_valid[slice] |-> half_q[slice]
+        == (sarb_slice_req[slice].req.pair && !sarb_slice_req[slice].pair_err));
+
+    pair_half_fields_a :
+    assert property (sarb_slice_valid[slice] && half_q[slice]
+        |-> (sarb_slice_req[slice].host == host_q[slice])
+        && (sarb_slice_req[slice].pair_entry == entry_q[slice]));
+
+    pair_one_behind_a :
+    assert property (admitted_q == taken_q[slice] + 6'(sarb_slice_valid[slice] && half_q[slice]));
+
+    // The host ports mark every head with the pair bit as an admissible
+    // half or as an error.
+    for (genvar host = 0; host < NUM_HOSTS; host++) begin : gen_order_host
+      head_pair_marks_a :
+      assert property (hport_sarb_valid[host][slice] && hport_sarb_pair[host][slice]
+          |-> hport_sarb_req[host][slice].pair && !hport_sarb_pair_err[host][slice]);
+
+      head_pair_bit_marked_a :
+      assert property (hport_sarb_valid[host][slice] && hport_sarb_req[host][slice].pair
+          && !hport_sarb_pair[host][slice] |-> hport_sarb_pair_err[host][slice]);
+    end
+  end
+
   // WAIT BOUNDS
   // A pair grantable in every cycle from t is admitted by t + 15, and a
   // single head grantable in every cycle from t is granted by t + 31.
