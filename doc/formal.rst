@@ -1,15 +1,18 @@
 Formal proofs
 =============
 
-We prove eight units with SymbiYosys at reduced sizes: the lock table, the
+We prove these units with SymbiYosys at reduced sizes: the lock table, the
 multi-port FIFO behind its queues, the request buffer's free list, the host
 ports with the slice arbiter, the write slots of the memory manager, the
-snoop filter, the BI tracker and the pair entries. Each unit has a harness in ``formal/`` that drives the unit's inputs
-freely within stated assumptions and keeps a shadow of what the unit must
-do. Each property is also written as a concurrent assertion in the unit's
+snoop filter, the BI tracker, the pair entries, the park unit, the slice
+arbiter's pair admission, and the issue stage, data pipeline, ALU and
+retirement for the slots of pair halves. Each unit has a harness in
+``formal/`` that drives the unit's inputs freely within stated assumptions
+and keeps a shadow of what the unit must do. Each property is also written as a concurrent assertion in the unit's
 bound checker in ``rtl/chk/``, so every simulation checks it at the full
-size. The one exception is the write slots' time to B, which needs memory
-that answers in a fixed time.
+size. There are two exceptions. The write slots' time to B needs memory
+that answers in a fixed time, and the poison mark of a probe or an answer
+in the data pipeline is a signal of the ECC build's own logic.
 
 Lock table
 ----------
@@ -609,7 +612,9 @@ Host ports and slice arbiter
 inputs and its BI_UNRESP bit are free. The ports and the arbiter are built
 without ``LAM_PAIR``, so the pair checks, the pair marks and pair admission
 are not proved here. Their bound checkers run in simulation, in the
-engine's tests and in the host-port pair testbench (``make hport-pair-test``). The port takes its cap and reserve, and the arbiter its host
+engine's tests and in the host-port pair testbench (``make hport-pair-test``).
+Pair admission by the arbiter alone is proved under Pair order at the slice
+arbiter. The port takes its cap and reserve, and the arbiter its host
 count, request-buffer size and reserve, as parameters whose defaults are the
 package's 96, 8, eight hosts and 256 entries. The harness models each slice as
 a store of the requests granted to it and not yet answered, and counts the
@@ -1390,6 +1395,259 @@ asserts each of these as ``vote_live_a``, ``one_vote_a``,
 Not proved here: that the slices keep these rules, and that the arbiter takes
 the entry it was offered into both halves' requests.
 
+Park unit
+---------
+
+``formal/lam_pair_park_formal.sv`` instantiates one slice's ``lam_pair_park``
+at the design's 32 pair entries, since the unit takes its size from the
+package. The harness plays the issue stage, retirement, the miss queue and
+``lam_pair``. In each cycle it may issue a probe of an idle half with any
+owner, vote yes or no for a probed half, send the final vote of an error
+slot for a half that never probed, hand a decision to a parked half and set
+any cache-set hold. Per entry it keeps whether this slice's half is idle,
+probed, parked after a yes vote or due for its final slot, with the owner
+of its probe and the outcome it was given: its own no vote or its decision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Property
+     - Statement
+     - Simulation assertions
+   * - Final slot after the decision
+     - The unit sends an owner to the ready FIFO only when its half is due,
+       so a half that voted yes waits for its decision. The owner is the
+       one its probe recorded, and the request buffer is marked decided for
+       its entry in the same cycle.
+     - ``parked_waits_decision_a``, ``push_once_per_decision_a``,
+       ``push_marks_decided_a``
+   * - Applied only by a decision
+     - The decided mark says applied only after a decision that said
+       applied. After a no vote or a decision not applied it carries the
+       outcome of the vote or of the decision's class.
+     - ``applied_after_decision_a``
+   * - Withdrawal
+     - Only a parked half withdraws.
+     - ``withdraw_parked_once_a``
+   * - Push in time
+     - A due half is pushed within 32 cycles.
+     - ``push_in_time_a``
+
+For the induction step the harness asserts that the unit's parked and
+pending flags, owner table, applied flags and outcomes match the shadow,
+and that the push arbiter's mask is empty or covers every entry from its
+next place upward. The cycles that a due half has waited, plus its distance
+from that place, are at most 31, which gives the bound.
+
+The harness assumes that a probe issues only for an idle half with the pair
+kind, that a probe votes in a later cycle and only once, that an error slot
+votes no for a half that never probed, and that ``lam_pair`` sends a
+decision only to a parked half. The last is proved of ``lam_pair`` above.
+``park_entry_free_a``, ``probe_vote_after_probe_a``, ``final_vote_is_no_a``
+and ``decision_for_parked_a`` check the others in simulation.
+
+Pair order at the slice arbiter
+-------------------------------
+
+``formal/lam_sarb_formal.sv`` instantiates ``lam_sarb`` with ``LAM_PAIR``
+set, at three hosts, six request-buffer entries with a reserve of one per
+host and a 16-line cache. Every input is free: the heads with their pair
+and error marks, holds, pool releases, the free pair entry and each slice's
+ready. The harness numbers the pairs in admission order with a 3-bit count.
+Per slice it keeps whether the Arbitrate register holds an admitted half,
+with its number, host and entry, and counts the halves that the slice has
+taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Property
+     - Statement
+     - Simulation assertions
+   * - Halves together
+     - A head with the pair mark is granted only in a pair cycle, together
+       with its partner. A pair cycle admits exactly one pair, grants
+       nothing else and loads both Arbitrate registers.
+     - ``pair_half_not_alone_a``, ``pair_cycle_grants_pair_a``,
+       ``one_pair_a``, ``pair_loads_both_a``
+   * - Same order in both slices
+     - Each slice takes the admitted halves in admission order, so the two
+       slices take them in the same order. A slice is at most one pair
+       behind the admissions.
+     - ``pair_order_a``, ``pair_one_behind_a``
+   * - Halves reach the slice as halves
+     - A request reaches a slice with pair set and no error mark exactly
+       when it is an admitted half, and then with the host and entry of its
+       admission.
+     - ``pair_half_marked_a``, ``pair_half_fields_a``
+
+The harness assumes that a head with the pair mark has the pair bit and no
+error mark, and that a head with the pair bit and no pair mark has the
+error mark. ``head_pair_marks_a`` and ``head_pair_bit_marked_a`` check this
+of the host ports in simulation.
+
+Intake takes each slice's requests in the order its Arbitrate register
+hands them over, and the lock table appends them in that order, so two pairs
+on one block reach both lines' waiter lists in the same order. That last
+step is read in the design, not proved (see the interface specification,
+section Two-line operations, Pair order).
+
+Lines of pairs not applied
+--------------------------
+
+No single unit decides whether a final slot writes its line, so the claim
+that a pair not applied changes neither line is proved as a chain of six
+parts. Each part is a unit of its own, and each assumption of a part is a
+property that the part before it proves:
+
+#. ``lam_pair`` sends a decision with applied set only after two yes votes
+   (``lam_pair`` ``prove`` and ``prove_full`` above).
+#. ``lam_pair_park`` marks a half applied only after a decision that said
+   applied, so a no vote or a decision not applied marks it not applied
+   (``lam_pair_park`` ``prove``).
+#. ``lam_rbuf`` stores the decided and applied marks at the push, under the
+   owner's request-buffer entry, and returns them to the issue stage with
+   the request. This link is read in the design, not proved.
+#. ``lam_lcache_issue`` issues a half that is not decided applied only as
+   a probe, an answer or the fold ahead of a probe. A probe or an answer
+   makes no change to the line's state, poison or posting hosts, except the
+   fill that a probe installs, and no write to memory. The fold keeps the
+   line's format and poison. A half hands its lock on only once decided
+   (``lam_lcache_issue`` ``prove``).
+#. ``lam_lcache_pipe`` gives the ALU a READ, or a CAS whose new value is its
+   compare value, with no fold or combine, and writes back at D7 to the
+   slot's own entry the line that it gave the ALU at D3. A drop slot writes
+   no entry, and the only poison mark is the one that ECC found at D2
+   (``lam_lcache_pipe`` ``prove``). The ALU is left free, with the
+   assumption of the next part.
+#. ``lam_alu`` hands such a line back unchanged at D3 and again at D6
+   (``lam_alu`` ``prove``), and ``lam_lcache_retire`` sets no sticky flags,
+   writes no memory data and no request rewrite for a probe or an answer,
+   and answers an answer not applied, with match and flags 0
+   (``lam_lcache_retire`` ``prove``).
+
+The operand that the pipeline reads at D2 is the entry's line by the
+pipeline's forwarding, which these proofs do not cover. The tag unit writes
+state, poison and sticky flags only from the issue stage, D3 and
+retirement, and a half's way stays pinned until its final slot, so no
+eviction or fill replaces it. These are read in the design. The simulation
+assertions ``probe_answer_keeps_line_a`` and
+``probe_answer_writes_read_line_a`` check the ALU link and the write at D7
+in every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Task
+     - Harness
+     - Simulation assertions
+   * - ``lam_lcache_issue``
+     - The issue stage with its owner queues. Every input is free. It
+       assumes that a selected half is a WRITE or fetching half that is not
+       a poison rewrite, and that its memory return is a fill.
+     - ``lam_lcache_issue_pair_chk``: ``half_head_changes_a``,
+       ``half_return_is_fill_a``, ``probe_answer_form_a``,
+       ``unapplied_half_keeps_line_a``, ``probe_answer_keep_state_a``,
+       ``fill_probe_state_a``, ``half_fold_keeps_state_a``,
+       ``half_final_after_decision_a``, ``answer_outcome_a``
+   * - ``lam_lcache_pipe``
+     - The data pipeline with its RAM and ECC, at 256 lines. Slots at D0 and
+       the request payload are free, within the form that the issue proof
+       gives probes and answers. The harness carries each probe's or
+       answer's ALU operand to D7 and assumes that the ALU returns it at D6.
+     - ``probe_answer_alu_control_a``, ``probe_answer_writes_read_line_a``,
+       ``probe_answer_writes_own_line_a``
+   * - ``lam_alu``
+     - The ALU with its floating-point unit. Any control and line may come
+       in, and the properties concern a READ or a CAS with equal data
+       halves, without fold or combine.
+     - ``probe_answer_keeps_line_a`` in ``lam_lcache_pipe_chk``
+   * - ``lam_lcache_retire``
+     - Retirement. Every input is free, within the form of probes and
+       answers.
+     - ``answer_keeps_flags_a``, ``probe_no_response_a``,
+       ``probe_answer_no_memory_write_a``, ``answer_response_a``
+
+The issue, pipeline and ALU properties at D3 and of retirement hold in
+every cycle whatever the unit's state, so one step of induction proves
+them. The pipeline and ALU prove the carried line with stage invariants.
+The frontend turns some case statements into ROMs, whose contents the
+induction step would leave free, so the pipeline, ALU and retirement
+scripts map ROMs back to logic before the proof.
+
+What is not proved here:
+
+* Request-buffer storage of the pair marks, the pipeline's forwarding and
+  the tag unit's write ports, as said above.
+* The contents of the writes that the specification allows a probe: the
+  fill, an ECC correction and the poison of a double-bit error. The proofs
+  allow exactly these and take them to be made as for any owner.
+* The simulation assertion ``parked_waits_decision_a`` and the proofs
+  cover the park unit's side of the final slot. The issue stage's side,
+  that a final slot needs the request buffer's decided mark, is
+  ``half_final_after_decision_a``.
+* A bound on the time to a decision, which depends on ``lam_pair`` and the
+  other slice.
+
+Deliberate test faults of the pair proofs
+-----------------------------------------
+
+Each fault is one line changed in a copy of the unit that is not part of the
+repository. Every fault fails its prove task in the induction step. We also
+ran each as a bounded check from reset with the task's own harness, and the
+table gives the first failing cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Unit
+     - Fault
+     - Result
+   * - ``lam_pair_park``
+     - A yes vote also queues its owner for the final slot
+     - Fails. From reset, the push before the decision fails in cycle 3
+   * - ``lam_pair_park``
+     - A no vote leaves the applied flag as it was
+     - Fails. From reset, the applied mark without a decision fails in
+       cycle 3
+   * - ``lam_sarb``
+     - A pair cycle needs only slice 0 to take
+     - Fails. From reset, both registers loading fails in cycle 2
+   * - ``lam_sarb``
+     - Slice 1's Arbitrate register does not load a pair
+     - Fails. From reset, the slice's pair count fails in cycle 2
+   * - ``lam_lcache_issue``
+     - An answer updates the tag state
+     - Fails. From reset, the answer's state change fails in cycle 2
+   * - ``lam_lcache_issue``
+     - A decided half is marked applied whatever the decision
+     - Fails. From reset, the applied slot without an applied decision
+       fails in cycle 2
+   * - ``lam_lcache_pipe``
+     - A probe's or answer's CAS takes the request's data instead of its
+       compare value in both halves
+     - Fails. From reset, the ALU control fails in cycle 4
+   * - ``lam_alu``
+     - A CAS writes its new value whatever the compare
+     - Fails. From reset, the unchanged line fails in cycle 1
+   * - ``lam_lcache_retire``
+     - An answer updates the sticky flags
+     - Fails. From reset, fails in cycle 1
+
+The first park fault also failed ``pair_ops`` in simulation (default build,
+seed 11) on ``parked_waits_decision_a`` and ``push_once_per_decision_a``,
+the second ``lam_sarb`` fault failed ``pair_order`` on ``pair_one_behind_a``,
+``pair_lands_a`` and ``grant_lands_a``, and the first ``lam_lcache_issue``
+fault failed ``pair_ops`` on ``probe_answer_keep_state_a`` and
+``answer_is_final_a``. The first ``lam_sarb`` fault passed ``pair_order``,
+``pair_random`` and ``pair_slice``, because in these tests slice 1 never
+held its Arbitrate register while a pair was grantable and slice 0 could
+take. Only the proof catches it.
+
 Running
 -------
 
@@ -1569,6 +1827,66 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
      - Cover, 7 of 7 within 16 cycles
      - 1 s
      - 1 s
+   * - ``lam_pair_park`` ``prove``
+     - Park unit, 32 entries
+     - Induction, k = 1
+     - 9 s
+     - 7 s
+   * - ``lam_pair_park`` ``cover``
+     - Park unit, 32 entries
+     - Cover, 7 of 7 within 12 cycles
+     - 4 s
+     - 3 s
+   * - ``lam_sarb`` ``prove``
+     - Slice arbiter with pairs, 3 hosts, 6 entries
+     - Induction, k = 1
+     - 3 s
+     - 2 s
+   * - ``lam_sarb`` ``cover``
+     - Slice arbiter with pairs, 3 hosts, 6 entries
+     - Cover, 5 of 5 within 12 cycles
+     - 4 s
+     - 4 s
+   * - ``lam_lcache_issue`` ``prove``
+     - Issue stage with owner queues
+     - Induction, k = 1
+     - 0 s
+     - 0 s
+   * - ``lam_lcache_issue`` ``cover``
+     - Issue stage with owner queues
+     - Cover, 6 of 6 within 8 cycles
+     - 1 s
+     - 1 s
+   * - ``lam_lcache_pipe`` ``prove``
+     - Data pipeline, 256 lines
+     - Induction, k = 1
+     - 5 s
+     - 4 s
+   * - ``lam_lcache_pipe`` ``cover``
+     - Data pipeline, 256 lines
+     - Cover, 4 of 4 within 9 cycles
+     - 43 s
+     - 43 s
+   * - ``lam_alu`` ``prove``
+     - ALU
+     - Induction, k = 1
+     - 39 s
+     - 42 s
+   * - ``lam_alu`` ``cover``
+     - ALU
+     - Cover, 3 of 3 within 6 cycles
+     - 22 s
+     - 23 s
+   * - ``lam_lcache_retire`` ``prove``
+     - Retirement
+     - Induction, k = 1
+     - 0 s
+     - 0 s
+   * - ``lam_lcache_retire`` ``cover``
+     - Retirement
+     - Cover, 2 of 2 within 2 cycles
+     - 0 s
+     - 0 s
 
 The times are from one run of ``make formal`` on the shared 8-core machine
 while other jobs kept its load between 15 and 45, so the wall times are
@@ -1607,6 +1925,24 @@ table are from that run. The wall times were 2, 4, 36, 29 and 3 s for
 The three rows of ``lam_pair`` are from one run of those tasks alone with the
 commands of ``make formal``, one at a time, at a load near 7. The whole
 ``lam_pair`` unit adds about 10 s of processor time to ``make formal``.
+
+The twelve rows from ``lam_pair_park`` on are from one run of ``make formal``
+with ``FORMAL_TASKS`` set to these tasks and ``FORMAL_JOBS=1``, at a load
+near 10. Together they add about 130 s of processor time to ``make
+formal``, and no task takes more than 43 s. The cover statements are: for
+the park unit, an applied push, a push after a compare decision, a push
+after the half's own no vote, a withdrawal, a decision in the cycle of
+another entry's no vote, two halves due at once and a half due for two
+cycles; for the arbiter, a pair admitted while slice 1 hands over the last
+pair and slice 0 a single request, each slice taking a pair while the other
+lags, a pair after the turn flop and an error-marked single request
+taken; for the issue stage, answers as
+operation and drop slots, probes as read return and operation slots, the
+fold of a half and an applied final slot; for the pipeline, an answer and a
+fill probe writing at D7, a CAS at D3 and a drop slot at D7; for the ALU, a
+CAS that matches, a READ of an accumulating line and a kept line at D6 while
+a floating-point add enters at D3; and for retirement, an answer and a fill probe's
+vote.
 
 When these assertions were first bound, ``make test`` on the default build
 (seed 1) passed 63 of 64 runs. The one failure, ``lock_set_full`` (now

@@ -132,6 +132,28 @@ module lam_pair_park_chk
   assert property (park_issue_ready_valid |-> !waiting_q[push_entry]
       && !(retire_park_valid && (retire_park_entry == push_entry)));
 
+  // A queued owner is pushed within PAIR_ENTRIES cycles.
+  logic [PAIR_ENTRIES-1:0][5:0] owed_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_age_q <= '0;
+    end else begin
+      for (int entry = 0; entry < PAIR_ENTRIES; entry++) begin
+        if (owed_q[entry] && !(push_valid && (push_entry == PAIR_IDX_W'(entry)))) begin
+          owed_age_q[entry] <= owed_age_q[entry] + 6'(owed_age_q[entry] != '1);
+        end else begin
+          owed_age_q[entry] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < PAIR_ENTRIES; entry++) begin : gen_entry
+    push_in_time_a :
+    assert property (int'(owed_age_q[entry]) < PAIR_ENTRIES);
+  end
+
   applied_after_decision_a :
   assert property (park_rbuf_decided_valid && park_rbuf_applied |-> applied_q[push_entry]);
 
