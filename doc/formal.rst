@@ -1490,17 +1490,17 @@ of the host ports in simulation.
 
 Intake takes each slice's requests in the order its Arbitrate register
 hands them over, and the lock table appends them in that order, so two pairs
-on one block reach both lines' waiter lists in the same order. That last
-step is read in the design, not proved (see the interface specification,
+on one block reach both lines' waiter lists in the same order. These last
+steps are read in the design, not proved (see the interface specification,
 section Two-line operations, Pair order).
 
 Lines of pairs not applied
 --------------------------
 
 No single unit decides whether a final slot writes its line, so the claim
-that a pair not applied changes neither line is proved as a chain of six
-parts. Each part is a unit of its own, and each assumption of a part is a
-property that the part before it proves:
+that a pair not applied changes neither line rests on a chain of six parts.
+Five are proved and one is read in the design. Each proved part is a unit
+of its own, and its assumptions are properties that another part proves:
 
 #. ``lam_pair`` sends a decision with applied set only after two yes votes
    (``lam_pair`` ``prove`` and ``prove_full`` above).
@@ -1519,7 +1519,7 @@ property that the part before it proves:
 #. ``lam_lcache_pipe`` gives the ALU a READ, or a CAS whose new value is its
    compare value, with no fold or combine, and writes back at D7 to the
    slot's own entry the line that it gave the ALU at D3. A drop slot writes
-   no entry, and the only poison mark is the one that ECC found at D2
+   no entry, and the slot's poison mark is exactly the poison found at D2
    (``lam_lcache_pipe`` ``prove``). The ALU is left free, with the
    assumption of the next part.
 #. ``lam_alu`` hands such a line back unchanged at D3 and again at D6
@@ -1564,7 +1564,8 @@ in every test.
      - The ALU with its floating-point unit. Any control and line may come
        in, and the properties concern a READ or a CAS with equal data
        halves, without fold or combine.
-     - ``probe_answer_keeps_line_a`` in ``lam_lcache_pipe_chk``
+     - ``probe_answer_keeps_line_a`` at D3, and
+       ``probe_answer_writes_read_line_a`` through D6 to the write at D7
    * - ``lam_lcache_retire``
      - Retirement. Every input is free, within the form of probes and
        answers.
@@ -1585,10 +1586,10 @@ What is not proved here:
 * The contents of the writes that the specification allows a probe: the
   fill, an ECC correction and the poison of a double-bit error. The proofs
   allow exactly these and take them to be made as for any owner.
-* The simulation assertion ``parked_waits_decision_a`` and the proofs
-  cover the park unit's side of the final slot. The issue stage's side,
-  that a final slot needs the request buffer's decided mark, is
-  ``half_final_after_decision_a``.
+* That a parked half issues no final slot before its decision rests on the
+  park unit (its push) and the issue stage (a final slot needs the
+  request buffer's decided mark), which are both proved, and on the
+  request buffer setting that mark only at the push, which is read.
 * A bound on the time to a decision, which depends on ``lam_pair`` and the
   other slice.
 
