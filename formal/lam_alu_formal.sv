@@ -20,14 +20,14 @@ module lam_alu_formal
   assign rst_n = started_q;
 
   // ALU
-  lam_cline_t                line_d3;
-  lam_cline_t                line_d4;
-  lam_cline_t                line_d5;
-  logic                      valid_d6;
-  lam_cline_t                line_d6;
-  logic         [DATA_W-1:0] ret_d6;
-  logic                      match_d6;
-  lam_fflags_t               flags_d6;
+  lam_cline_t               line_d3;
+  lam_cline_t               line_d4;
+  lam_cline_t               line_d5;
+  logic                     valid_d6;
+  lam_cline_t               line_d6;
+  logic        [DATA_W-1:0] ret_d6;
+  logic                     match_d6;
+  lam_fflags_t              flags_d6;
 
   lam_alu dut (
       .clk              (clk),

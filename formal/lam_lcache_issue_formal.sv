@@ -3,47 +3,47 @@ module lam_lcache_issue_formal
   import lam_pkg::*;
   import lam_lcache_pkg::*;
 (
-    input logic                        clk,
-    input logic                        intake_issue_ready_valid,
-    input lam_ready_t                  intake_issue_ready,
-    input logic                        lock_issue_route_valid,
-    input lam_owner_t                  lock_issue_route,
-    input logic                        lock_release_route_valid,
-    input lam_owner_t                  lock_release_route,
-    input logic                        lock_release_route_blocked,
-    input logic                        miss_issue_ready_valid,
-    input lam_ready_t                  miss_issue_ready,
-    input logic                        park_issue_ready_valid,
-    input lam_owner_t                  park_issue_ready,
-    input logic                        intake_issue_err_valid,
-    input lam_err_slot_t               intake_issue_err,
-    input logic                        mreq_lcache_ret_valid,
-    input lam_mrd_ret_t                mreq_lcache_ret,
-    input logic                        miss_issue_evict_valid,
-    input lam_evict_t                  miss_issue_evict,
-    input logic                        miss_issue_fill_space,
-    input logic                        mreq_lcache_wr_can_req,
-    input logic                        mreq_lcache_wr_can_wb,
-    input logic [WR_SLOT_W-1:0]        mreq_lcache_wr_slot,
-    input lam_tag_info_t               tag_issue_info,
-    input logic                        tag_issue_evict_poison,
-    input logic [NUM_HOSTS-1:0]        tag_issue_evict_hosts,
-    input logic [NUM_HOSTS-1:0]        tag_issue_walk_hosts,
-    input logic [LINE_ADDR_W-1:0]      lock_issue_line,
-    input logic                        lock_issue_grantable,
-    input logic [HOST_W-1:0]           rbuf_issue_host,
-    input logic                        rbuf_issue_pair,
-    input logic [PAIR_IDX_W-1:0]       rbuf_issue_pair_entry,
-    input logic                        rbuf_issue_decided,
-    input logic                        rbuf_issue_applied,
-    input lam_pair_out_e               rbuf_issue_pair_out,
-    input logic                        rbuf_issue_err_pair,
-    input logic [PAIR_IDX_W-1:0]       rbuf_issue_err_pair_entry,
-    input logic [2:0]                  pipe_issue_fp_valid,
-    input logic [2:0][CACHE_IDX_W-1:0] pipe_issue_fp_entry,
-    input logic                        flush_issue_valid,
-    input lam_flush_slot_t             flush_issue,
-    input logic                        flush_issue_urgent
+    input logic                                               clk,
+    input logic                                               intake_issue_ready_valid,
+    input lam_ready_t                                         intake_issue_ready,
+    input logic                                               lock_issue_route_valid,
+    input lam_owner_t                                         lock_issue_route,
+    input logic                                               lock_release_route_valid,
+    input lam_owner_t                                         lock_release_route,
+    input logic                                               lock_release_route_blocked,
+    input logic                                               miss_issue_ready_valid,
+    input lam_ready_t                                         miss_issue_ready,
+    input logic                                               park_issue_ready_valid,
+    input lam_owner_t                                         park_issue_ready,
+    input logic                                               intake_issue_err_valid,
+    input lam_err_slot_t                                      intake_issue_err,
+    input logic                                               mreq_lcache_ret_valid,
+    input lam_mrd_ret_t                                       mreq_lcache_ret,
+    input logic                                               miss_issue_evict_valid,
+    input lam_evict_t                                         miss_issue_evict,
+    input logic                                               miss_issue_fill_space,
+    input logic                                               mreq_lcache_wr_can_req,
+    input logic                                               mreq_lcache_wr_can_wb,
+    input logic            [  WR_SLOT_W-1:0]                  mreq_lcache_wr_slot,
+    input lam_tag_info_t                                      tag_issue_info,
+    input logic                                               tag_issue_evict_poison,
+    input logic            [  NUM_HOSTS-1:0]                  tag_issue_evict_hosts,
+    input logic            [  NUM_HOSTS-1:0]                  tag_issue_walk_hosts,
+    input logic            [LINE_ADDR_W-1:0]                  lock_issue_line,
+    input logic                                               lock_issue_grantable,
+    input logic            [     HOST_W-1:0]                  rbuf_issue_host,
+    input logic                                               rbuf_issue_pair,
+    input logic            [ PAIR_IDX_W-1:0]                  rbuf_issue_pair_entry,
+    input logic                                               rbuf_issue_decided,
+    input logic                                               rbuf_issue_applied,
+    input lam_pair_out_e                                      rbuf_issue_pair_out,
+    input logic                                               rbuf_issue_err_pair,
+    input logic            [ PAIR_IDX_W-1:0]                  rbuf_issue_err_pair_entry,
+    input logic            [            2:0]                  pipe_issue_fp_valid,
+    input logic            [            2:0][CACHE_IDX_W-1:0] pipe_issue_fp_entry,
+    input logic                                               flush_issue_valid,
+    input lam_flush_slot_t                                    flush_issue,
+    input logic                                               flush_issue_urgent
 );
 
   // RESET
@@ -56,42 +56,42 @@ module lam_lcache_issue_formal
   assign rst_n = started_q;
 
   // ISSUE STAGE
-  logic                        issue_intake_err_space;
-  logic                        issue_miss_evict_pop;
-  logic                        issue_miss_fill_valid;
-  lam_fill_ar_t                issue_miss_fill;
-  logic                        lcache_mreq_wr_alloc_valid;
-  lam_mwr_alloc_t              lcache_mreq_wr_alloc;
-  logic [CACHE_IDX_W-1:0]      issue_tag_entry;
-  logic [CACHE_IDX_W-1:0]      issue_tag_evict_entry;
-  logic                        issue_tag_update_valid;
-  lam_tag_update_t             issue_tag_update;
-  logic                        issue_tag_hosts_valid;
-  lam_tag_hosts_t              issue_tag_hosts;
-  logic [CACHE_IDX_W-1:0]      issue_tag_walk_entry;
-  logic [LOCK_IDX_W-1:0]       issue_lock_line_lock;
-  logic                        issue_lock_final_valid;
-  logic [LOCK_IDX_W-1:0]       issue_lock_final_lock;
-  logic                        issue_lock_final_fill;
-  logic [CACHE_IDX_W-1:0]      issue_lock_final_entry;
-  logic                        issue_lock_final_evict;
-  logic [LOCK_IDX_W-1:0]       issue_lock_grant_lock;
-  logic [HOST_W-1:0]           issue_lock_grant_host;
-  logic                        issue_lock_holder_valid;
-  logic                        issue_lock_holder_add;
-  logic [LOCK_IDX_W-1:0]       issue_lock_holder_lock;
-  logic [HOST_W-1:0]           issue_lock_holder_host;
-  logic [RBUF_IDX_W-1:0]       issue_rbuf_host_idx;
-  logic                        issue_rbuf_hold_valid;
-  logic [RBUF_IDX_W-1:0]       issue_rbuf_hold_idx;
-  logic [RBUF_IDX_W-1:0]       issue_rbuf_err_idx;
-  logic                        issue_park_valid;
-  logic [PAIR_IDX_W-1:0]       issue_park_entry;
-  lam_owner_t                  issue_park_owner;
-  logic                        issue_flush_take;
-  logic                        issue_pipe_valid;
-  lam_slot_t                   issue_pipe_slot;
-  logic [DATA_W-1:0]           issue_pipe_data;
+  logic                              issue_intake_err_space;
+  logic                              issue_miss_evict_pop;
+  logic                              issue_miss_fill_valid;
+  lam_fill_ar_t                      issue_miss_fill;
+  logic                              lcache_mreq_wr_alloc_valid;
+  lam_mwr_alloc_t                    lcache_mreq_wr_alloc;
+  logic            [CACHE_IDX_W-1:0] issue_tag_entry;
+  logic            [CACHE_IDX_W-1:0] issue_tag_evict_entry;
+  logic                              issue_tag_update_valid;
+  lam_tag_update_t                   issue_tag_update;
+  logic                              issue_tag_hosts_valid;
+  lam_tag_hosts_t                    issue_tag_hosts;
+  logic            [CACHE_IDX_W-1:0] issue_tag_walk_entry;
+  logic            [ LOCK_IDX_W-1:0] issue_lock_line_lock;
+  logic                              issue_lock_final_valid;
+  logic            [ LOCK_IDX_W-1:0] issue_lock_final_lock;
+  logic                              issue_lock_final_fill;
+  logic            [CACHE_IDX_W-1:0] issue_lock_final_entry;
+  logic                              issue_lock_final_evict;
+  logic            [ LOCK_IDX_W-1:0] issue_lock_grant_lock;
+  logic            [     HOST_W-1:0] issue_lock_grant_host;
+  logic                              issue_lock_holder_valid;
+  logic                              issue_lock_holder_add;
+  logic            [ LOCK_IDX_W-1:0] issue_lock_holder_lock;
+  logic            [     HOST_W-1:0] issue_lock_holder_host;
+  logic            [ RBUF_IDX_W-1:0] issue_rbuf_host_idx;
+  logic                              issue_rbuf_hold_valid;
+  logic            [ RBUF_IDX_W-1:0] issue_rbuf_hold_idx;
+  logic            [ RBUF_IDX_W-1:0] issue_rbuf_err_idx;
+  logic                              issue_park_valid;
+  logic            [ PAIR_IDX_W-1:0] issue_park_entry;
+  lam_owner_t                        issue_park_owner;
+  logic                              issue_flush_take;
+  logic                              issue_pipe_valid;
+  lam_slot_t                         issue_pipe_slot;
+  logic            [     DATA_W-1:0] issue_pipe_data;
 
   lam_lcache_issue #(
       .LAM_PAIR(1'b1)

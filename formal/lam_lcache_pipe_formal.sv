@@ -3,18 +3,18 @@ module lam_lcache_pipe_formal
   import lam_pkg::*;
   import lam_lcache_pkg::*;
 (
-    input logic                        clk,
-    input logic                        issue_pipe_valid,
-    input lam_slot_t                   issue_pipe_slot,
-    input logic [DATA_W-1:0]           issue_pipe_data,
-    input lam_payload_t                rbuf_pipe_rd_payload,
-    input lam_cline_t                  alu_pipe_line_d3,
-    input lam_cline_t                  alu_pipe_line_d4,
-    input lam_cline_t                  alu_pipe_line_d5,
-    input lam_cline_t                  alu_pipe_line_d6,
-    input logic [DATA_W-1:0]           alu_pipe_ret_d6,
-    input logic                        alu_pipe_match_d6,
-    input lam_fflags_t                 alu_pipe_flags_d6
+    input logic                      clk,
+    input logic                      issue_pipe_valid,
+    input lam_slot_t                 issue_pipe_slot,
+    input logic         [DATA_W-1:0] issue_pipe_data,
+    input lam_payload_t              rbuf_pipe_rd_payload,
+    input lam_cline_t                alu_pipe_line_d3,
+    input lam_cline_t                alu_pipe_line_d4,
+    input lam_cline_t                alu_pipe_line_d5,
+    input lam_cline_t                alu_pipe_line_d6,
+    input logic         [DATA_W-1:0] alu_pipe_ret_d6,
+    input logic                      alu_pipe_match_d6,
+    input lam_fflags_t               alu_pipe_flags_d6
 );
 
   // RESET
@@ -27,28 +27,28 @@ module lam_lcache_pipe_formal
   assign rst_n = started_q;
 
   // DATA PIPELINE
-  logic [2:0]                  pipe_issue_fp_valid;
-  logic [2:0][CACHE_IDX_W-1:0] pipe_issue_fp_entry;
-  logic                        pipe_rbuf_rd_valid;
-  logic [RBUF_IDX_W-1:0]       pipe_rbuf_rd_idx;
-  logic                        pipe_intake_rewrite_next;
-  logic                        pipe_alu_valid_d3;
-  lam_alu_ctl_t                pipe_alu_ctl_d3;
-  lam_cline_t                  pipe_alu_line_d3;
-  logic [DATA_W-1:0]           pipe_alu_data_d3;
-  logic                        pipe_tag_poison_valid;
-  logic [CACHE_IDX_W-1:0]      pipe_tag_poison_entry;
-  logic                        pipe_retire_valid_d7;
-  lam_slot_t                   pipe_retire_slot_d7;
-  lam_req_info_t               pipe_retire_info_d7;
-  logic [DATA_W-1:0]           pipe_retire_data_d7;
-  logic [DATA_W-1:0]           pipe_retire_ret_d7;
-  logic                        pipe_retire_match_d7;
-  lam_fflags_t                 pipe_retire_flags_d7;
-  logic                        pipe_evt_ecc_corr;
-  logic                        pipe_evt_ecc_uncorr;
-  logic                        pipe_csr_err_valid;
-  lam_err_rec_t                pipe_csr_err;
+  logic          [            2:0]                  pipe_issue_fp_valid;
+  logic          [            2:0][CACHE_IDX_W-1:0] pipe_issue_fp_entry;
+  logic                                             pipe_rbuf_rd_valid;
+  logic          [ RBUF_IDX_W-1:0]                  pipe_rbuf_rd_idx;
+  logic                                             pipe_intake_rewrite_next;
+  logic                                             pipe_alu_valid_d3;
+  lam_alu_ctl_t                                     pipe_alu_ctl_d3;
+  lam_cline_t                                       pipe_alu_line_d3;
+  logic          [     DATA_W-1:0]                  pipe_alu_data_d3;
+  logic                                             pipe_tag_poison_valid;
+  logic          [CACHE_IDX_W-1:0]                  pipe_tag_poison_entry;
+  logic                                             pipe_retire_valid_d7;
+  lam_slot_t                                        pipe_retire_slot_d7;
+  lam_req_info_t                                    pipe_retire_info_d7;
+  logic          [     DATA_W-1:0]                  pipe_retire_data_d7;
+  logic          [     DATA_W-1:0]                  pipe_retire_ret_d7;
+  logic                                             pipe_retire_match_d7;
+  lam_fflags_t                                      pipe_retire_flags_d7;
+  logic                                             pipe_evt_ecc_corr;
+  logic                                             pipe_evt_ecc_uncorr;
+  logic                                             pipe_csr_err_valid;
+  lam_err_rec_t                                     pipe_csr_err;
 
   lam_lcache_pipe dut (
       .clk                     (clk),

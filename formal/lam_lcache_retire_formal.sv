@@ -3,17 +3,17 @@ module lam_lcache_retire_formal
   import lam_pkg::*;
   import lam_lcache_pkg::*;
 (
-    input logic                  clk,
-    input logic                  pipe_retire_valid_d7,
-    input lam_slot_t             pipe_retire_slot_d7,
-    input lam_req_info_t         pipe_retire_info_d7,
-    input logic [DATA_W-1:0]     pipe_retire_data_d7,
-    input logic [DATA_W-1:0]     pipe_retire_ret_d7,
-    input logic                  pipe_retire_match_d7,
-    input lam_fflags_t           pipe_retire_flags_d7,
-    input lam_fflags_t           tag_pipe_flags,
-    input logic                  mreq_lcache_wr_done_valid,
-    input lam_mwr_done_t         mreq_lcache_wr_done
+    input logic                       clk,
+    input logic                       pipe_retire_valid_d7,
+    input lam_slot_t                  pipe_retire_slot_d7,
+    input lam_req_info_t              pipe_retire_info_d7,
+    input logic          [DATA_W-1:0] pipe_retire_data_d7,
+    input logic          [DATA_W-1:0] pipe_retire_ret_d7,
+    input logic                       pipe_retire_match_d7,
+    input lam_fflags_t                pipe_retire_flags_d7,
+    input lam_fflags_t                tag_pipe_flags,
+    input logic                       mreq_lcache_wr_done_valid,
+    input lam_mwr_done_t              mreq_lcache_wr_done
 );
 
   // RESET
@@ -26,45 +26,45 @@ module lam_lcache_retire_formal
   assign rst_n = started_q;
 
   // RETIREMENT
-  logic                  pipe_tag_flags_valid;
-  lam_tag_flags_t        pipe_tag_flags;
-  logic                  pipe_rbuf_wr_valid;
-  logic [RBUF_IDX_W-1:0] pipe_rbuf_wr_idx;
-  lam_payload_t          pipe_rbuf_wr_payload;
-  logic                  pipe_rbuf_release_valid;
-  logic [RBUF_IDX_W-1:0] pipe_rbuf_release_idx;
-  logic                  pipe_rbuf_done_valid;
-  logic [RBUF_IDX_W-1:0] pipe_rbuf_done_idx;
-  logic                  lcache_mreq_wr_data_valid;
-  lam_mwr_data_t         lcache_mreq_wr_data;
-  logic                  pipe_lock_final_valid;
-  logic [LOCK_IDX_W-1:0] pipe_lock_final_lock;
-  logic                  pipe_resp_valid;
-  logic [RBUF_IDX_W-1:0] pipe_resp_idx;
-  lam_slice_rsp_t        pipe_resp;
-  logic                  wdone_resp_valid;
-  logic [RBUF_IDX_W-1:0] wdone_resp_idx;
-  lam_slice_rsp_t        wdone_resp;
-  logic                  slice_csr_trace_valid;
-  lam_trace_t            slice_csr_trace;
-  logic                  pipe_evt_hit;
-  logic                  pipe_evt_miss;
-  logic                  pipe_evt_writeback;
-  logic                  pipe_evt_fold;
-  logic                  pipe_evt_grant_refused;
-  logic                  pipe_fflags_valid;
-  lam_fflags_t           pipe_fflags;
-  logic                  retire_park_valid;
-  logic [PAIR_IDX_W-1:0] retire_park_entry;
-  logic [RBUF_IDX_W-1:0] retire_park_rbuf;
-  lam_pair_vote_t        retire_park_vote;
-  lam_pair_out_e         retire_park_out;
-  logic                  retire_park_final;
-  logic                  retire_pair_final_valid;
-  logic [PAIR_IDX_W-1:0] retire_pair_final_entry;
-  logic                  pipe_evt_pair_applied;
-  logic                  pipe_evt_pair_failed;
-  logic                  pipe_evt_pair_retry;
+  logic                            pipe_tag_flags_valid;
+  lam_tag_flags_t                  pipe_tag_flags;
+  logic                            pipe_rbuf_wr_valid;
+  logic           [RBUF_IDX_W-1:0] pipe_rbuf_wr_idx;
+  lam_payload_t                    pipe_rbuf_wr_payload;
+  logic                            pipe_rbuf_release_valid;
+  logic           [RBUF_IDX_W-1:0] pipe_rbuf_release_idx;
+  logic                            pipe_rbuf_done_valid;
+  logic           [RBUF_IDX_W-1:0] pipe_rbuf_done_idx;
+  logic                            lcache_mreq_wr_data_valid;
+  lam_mwr_data_t                   lcache_mreq_wr_data;
+  logic                            pipe_lock_final_valid;
+  logic           [LOCK_IDX_W-1:0] pipe_lock_final_lock;
+  logic                            pipe_resp_valid;
+  logic           [RBUF_IDX_W-1:0] pipe_resp_idx;
+  lam_slice_rsp_t                  pipe_resp;
+  logic                            wdone_resp_valid;
+  logic           [RBUF_IDX_W-1:0] wdone_resp_idx;
+  lam_slice_rsp_t                  wdone_resp;
+  logic                            slice_csr_trace_valid;
+  lam_trace_t                      slice_csr_trace;
+  logic                            pipe_evt_hit;
+  logic                            pipe_evt_miss;
+  logic                            pipe_evt_writeback;
+  logic                            pipe_evt_fold;
+  logic                            pipe_evt_grant_refused;
+  logic                            pipe_fflags_valid;
+  lam_fflags_t                     pipe_fflags;
+  logic                            retire_park_valid;
+  logic           [PAIR_IDX_W-1:0] retire_park_entry;
+  logic           [RBUF_IDX_W-1:0] retire_park_rbuf;
+  lam_pair_vote_t                  retire_park_vote;
+  lam_pair_out_e                   retire_park_out;
+  logic                            retire_park_final;
+  logic                            retire_pair_final_valid;
+  logic           [PAIR_IDX_W-1:0] retire_pair_final_entry;
+  logic                            pipe_evt_pair_applied;
+  logic                            pipe_evt_pair_failed;
+  logic                            pipe_evt_pair_retry;
 
   lam_lcache_retire dut (
       .clk                      (clk),

@@ -4,7 +4,7 @@ module lam_pair_park_formal
   import lam_lcache_pkg::*;
 #(
     localparam int unsigned ENTRIES = PAIR_ENTRIES,
-    localparam int unsigned AGE_W = $clog2(ENTRIES + 2)
+    localparam int unsigned AGE_W   = $clog2(ENTRIES + 2)
 ) (
     input logic clk,
 
@@ -34,16 +34,16 @@ module lam_pair_park_formal
   assign rst_n = started_q;
 
   // PARK UNIT
-  logic                           vote_valid;
-  lam_pair_vote_t                 vote;
-  logic                           pair_final_valid;
+  logic                            vote_valid;
+  lam_pair_vote_t                  vote;
+  logic                            pair_final_valid;
   logic           [PAIR_IDX_W-1:0] pair_final_entry;
-  logic                           ready_valid;
-  lam_owner_t                     ready;
-  logic                           decided_valid;
+  logic                            ready_valid;
+  lam_owner_t                      ready;
+  logic                            decided_valid;
   logic           [RBUF_IDX_W-1:0] decided_idx;
-  logic                           applied;
-  lam_pair_out_e                  out;
+  logic                            applied;
+  lam_pair_out_e                   out;
 
   lam_pair_park dut (
       .clk                    (clk),
@@ -96,7 +96,7 @@ module lam_pair_park_formal
   logic          [ENTRIES-1:0]            decided_q;  // a decision came after the yes vote
   logic          [ENTRIES-1:0][AGE_W-1:0] age_q;  // cycles due and not pushed
 
-  logic probe_vote;
+  logic                                   probe_vote;
 
   assign probe_vote = retire_valid && !retire_final;
 

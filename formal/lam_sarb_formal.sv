@@ -12,22 +12,22 @@ module lam_sarb_formal
 ) (
     input logic clk,
 
-    input logic           [HOSTS-1:0][NUM_SLICES-1:0]                  head_valid,
-    input lam_host_req_t  [HOSTS-1:0][NUM_SLICES-1:0]                  head_req,
-    input logic           [HOSTS-1:0][NUM_SLICES-1:0][   EXTENT_W-1:0] head_extent,
-    input logic           [HOSTS-1:0][NUM_SLICES-1:0][SET_FIELD_W-1:0] head_set,
-    input lam_lock_rows_t [HOSTS-1:0][NUM_SLICES-1:0]                  head_lock_rows,
-    input logic           [HOSTS-1:0][NUM_SLICES-1:0]                  head_shared,
-    input logic           [HOSTS-1:0][NUM_SLICES-1:0]                  head_release,
-    input logic           [HOSTS-1:0][NUM_SLICES-1:0]                  head_pair,
-    input logic           [HOSTS-1:0][NUM_SLICES-1:0]                  head_pair_err,
-    input logic                                                        extent_pending_valid,
-    input logic           [ EXTENT_W-1:0]                              extent_pending,
-    input logic           [NUM_SLICES-1:0][              31:0]         set_hold,
-    input logic           [NUM_SLICES-1:0][  LOCK_ENTRIES-1:0]         lock_busy,
-    input logic           [NUM_SLICES-1:0]                             slice_ready,
-    input logic                                                        pair_free,
-    input logic           [PAIR_IDX_W-1:0]                             pair_entry
+    input logic           [     HOSTS-1:0][  NUM_SLICES-1:0]                  head_valid,
+    input lam_host_req_t  [     HOSTS-1:0][  NUM_SLICES-1:0]                  head_req,
+    input logic           [     HOSTS-1:0][  NUM_SLICES-1:0][   EXTENT_W-1:0] head_extent,
+    input logic           [     HOSTS-1:0][  NUM_SLICES-1:0][SET_FIELD_W-1:0] head_set,
+    input lam_lock_rows_t [     HOSTS-1:0][  NUM_SLICES-1:0]                  head_lock_rows,
+    input logic           [     HOSTS-1:0][  NUM_SLICES-1:0]                  head_shared,
+    input logic           [     HOSTS-1:0][  NUM_SLICES-1:0]                  head_release,
+    input logic           [     HOSTS-1:0][  NUM_SLICES-1:0]                  head_pair,
+    input logic           [     HOSTS-1:0][  NUM_SLICES-1:0]                  head_pair_err,
+    input logic                                                               extent_pending_valid,
+    input logic           [  EXTENT_W-1:0]                                    extent_pending,
+    input logic           [NUM_SLICES-1:0][            31:0]                  set_hold,
+    input logic           [NUM_SLICES-1:0][LOCK_ENTRIES-1:0]                  lock_busy,
+    input logic           [NUM_SLICES-1:0]                                    slice_ready,
+    input logic                                                               pair_free,
+    input logic           [PAIR_IDX_W-1:0]                                    pair_entry
 );
 
   // RESET
@@ -40,10 +40,10 @@ module lam_sarb_formal
   assign rst_n = started_q;
 
   // SLICE ARBITER
-  logic           [HOSTS-1:0][NUM_SLICES-1:0] grant;
-  logic           [NUM_SLICES-1:0]            slice_valid;
-  lam_slice_req_t [NUM_SLICES-1:0]            slice_req;
-  logic                                       take;
+  logic           [     HOSTS-1:0][NUM_SLICES-1:0] grant;
+  logic           [NUM_SLICES-1:0]                 slice_valid;
+  lam_slice_req_t [NUM_SLICES-1:0]                 slice_req;
+  logic                                            take;
 
   lam_sarb #(
       .LAM_PAIR       (1'b1),

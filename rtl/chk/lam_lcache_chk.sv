@@ -165,18 +165,18 @@ module lam_lcache_pipe_chk
 (
     // Whole records come in, and only some of their fields are checked.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic         [7:1]       valid_q,
-    input lam_slot_t    [7:1]       slot_q,
-    input logic                     pipe_alu_valid_d3,
-    input lam_alu_ctl_t             pipe_alu_ctl_d3,
-    input lam_cline_t               pipe_alu_line_d3,
-    input lam_cline_t               alu_pipe_line_d3,
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic         [       7:1] valid_q,
+    input lam_slot_t    [       7:1] slot_q,
+    input logic                      pipe_alu_valid_d3,
+    input lam_alu_ctl_t              pipe_alu_ctl_d3,
+    input lam_cline_t                pipe_alu_line_d3,
+    input lam_cline_t                alu_pipe_line_d3,
     input logic         [DATA_W-1:0] pipe_alu_data_d3,
-    input logic                     cache_write,
-    input lam_cline_t               line_d7_q,
-    input logic                     pipe_intake_rewrite_next
+    input logic                      cache_write,
+    input lam_cline_t                line_d7_q,
+    input logic                      pipe_intake_rewrite_next
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -273,25 +273,25 @@ module lam_lcache_retire_chk
 (
     // Whole records come in, and only some of their fields are checked.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           pipe_retire_valid_d7,
-    input lam_slot_t                      pipe_retire_slot_d7,
-    input lam_req_info_t                  pipe_retire_info_d7,
-    input logic                           pipe_tag_flags_valid,
-    input logic                           pipe_rbuf_wr_valid,
-    input logic                           lcache_mreq_wr_data_valid,
-    input logic                           pipe_rbuf_done_valid,
-    input logic                           pipe_resp_valid,
-    input lam_slice_rsp_t                 pipe_resp,
-    input logic                           slice_csr_trace_valid,
-    input lam_trace_t                     slice_csr_trace,
-    input logic                           retire_park_valid,
-    input logic          [PAIR_IDX_W-1:0] retire_park_entry,
-    input lam_pair_vote_t                 retire_park_vote,
-    input logic                           retire_park_final,
-    input logic                           retire_pair_final_valid,
-    input logic          [PAIR_IDX_W-1:0] retire_pair_final_entry
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            pipe_retire_valid_d7,
+    input lam_slot_t                       pipe_retire_slot_d7,
+    input lam_req_info_t                   pipe_retire_info_d7,
+    input logic                            pipe_tag_flags_valid,
+    input logic                            pipe_rbuf_wr_valid,
+    input logic                            lcache_mreq_wr_data_valid,
+    input logic                            pipe_rbuf_done_valid,
+    input logic                            pipe_resp_valid,
+    input lam_slice_rsp_t                  pipe_resp,
+    input logic                            slice_csr_trace_valid,
+    input lam_trace_t                      slice_csr_trace,
+    input logic                            retire_park_valid,
+    input logic           [PAIR_IDX_W-1:0] retire_park_entry,
+    input lam_pair_vote_t                  retire_park_vote,
+    input logic                            retire_park_final,
+    input logic                            retire_pair_final_valid,
+    input logic           [PAIR_IDX_W-1:0] retire_pair_final_entry
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -305,9 +305,9 @@ module lam_lcache_retire_chk
   logic probe;
   logic answer;
 
-  assign valid = pipe_retire_valid_d7;
-  assign slot = pipe_retire_slot_d7;
-  assign probe = valid && slot.probe;
+  assign valid  = pipe_retire_valid_d7;
+  assign slot   = pipe_retire_slot_d7;
+  assign probe  = valid && slot.probe;
   assign answer = valid && slot.answer;
 
   // HALVES PROBED ONCE, THEN ONE FINAL SLOT
@@ -394,25 +394,25 @@ module lam_lcache_retire_chk
 endmodule
 
 bind lam_lcache_retire lam_lcache_retire_chk lcache_retire_chk (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .pipe_retire_valid_d7   (pipe_retire_valid_d7),
-    .pipe_retire_slot_d7    (pipe_retire_slot_d7),
-    .pipe_retire_info_d7    (pipe_retire_info_d7),
-    .pipe_tag_flags_valid   (pipe_tag_flags_valid),
-    .pipe_rbuf_wr_valid     (pipe_rbuf_wr_valid),
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .pipe_retire_valid_d7     (pipe_retire_valid_d7),
+    .pipe_retire_slot_d7      (pipe_retire_slot_d7),
+    .pipe_retire_info_d7      (pipe_retire_info_d7),
+    .pipe_tag_flags_valid     (pipe_tag_flags_valid),
+    .pipe_rbuf_wr_valid       (pipe_rbuf_wr_valid),
     .lcache_mreq_wr_data_valid(lcache_mreq_wr_data_valid),
-    .pipe_rbuf_done_valid   (pipe_rbuf_done_valid),
-    .pipe_resp_valid        (pipe_resp_valid),
-    .pipe_resp              (pipe_resp),
-    .slice_csr_trace_valid  (slice_csr_trace_valid),
-    .slice_csr_trace        (slice_csr_trace),
-    .retire_park_valid      (retire_park_valid),
-    .retire_park_entry      (retire_park_entry),
-    .retire_park_vote       (retire_park_vote),
-    .retire_park_final      (retire_park_final),
-    .retire_pair_final_valid(retire_pair_final_valid),
-    .retire_pair_final_entry(retire_pair_final_entry)
+    .pipe_rbuf_done_valid     (pipe_rbuf_done_valid),
+    .pipe_resp_valid          (pipe_resp_valid),
+    .pipe_resp                (pipe_resp),
+    .slice_csr_trace_valid    (slice_csr_trace_valid),
+    .slice_csr_trace          (slice_csr_trace),
+    .retire_park_valid        (retire_park_valid),
+    .retire_park_entry        (retire_park_entry),
+    .retire_park_vote         (retire_park_vote),
+    .retire_park_final        (retire_park_final),
+    .retire_pair_final_valid  (retire_pair_final_valid),
+    .retire_pair_final_entry  (retire_pair_final_entry)
 );
 
 // Assertions for the slots of pair halves in lam_lcache_issue, bound into every instance.

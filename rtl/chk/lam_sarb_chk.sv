@@ -49,8 +49,8 @@ module lam_sarb_chk
   logic [NUM_SLICES-1:0][NUM_HOSTS-1:0] shared_grant;
   logic [NUM_SLICES-1:0][NUM_HOSTS-1:0] head_free;  // valid, no hold, and the slice can take
   logic [NUM_SLICES-1:0][NUM_HOSTS-1:0] single_grantable;
-  logic [NUM_HOSTS-1:0]                 pair_grantable;
-  logic [NUM_HOSTS-1:0]                 pair_admitted;
+  logic [ NUM_HOSTS-1:0]                pair_grantable;
+  logic [ NUM_HOSTS-1:0]                pair_admitted;
   logic [NUM_SLICES-1:0]                take;
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_slice
@@ -185,8 +185,9 @@ module lam_sarb_chk
   // single head is grantable, and pairs in two cycles in a row leave no
   // single head waiting.
   pair_when_grantable_a :
-  assert property ((|pair_grantable) && !($past(sarb_pair_take) && (|single_grantable))
-      |-> sarb_pair_take);
+  assert property ((|pair_grantable) && !($past(
+      sarb_pair_take
+  ) && (|single_grantable)) |-> sarb_pair_take);
 
   pairs_take_turns_a :
   assert property (sarb_pair_take && $past(sarb_pair_take) |-> single_grantable == '0);
@@ -197,14 +198,14 @@ module lam_sarb_chk
   // halves in that order with their host and entry, so the two slices take
   // them in the same order. Only an admitted half reaches a slice with pair
   // set and no error mark.
-  logic [NUM_HOSTS-1:0]                 pair_host;
-  logic [   HOST_W-1:0]                 pair_host_index;
-  logic [NUM_SLICES-1:0]                half_taken;
-  logic [          5:0]                 admitted_q;
-  logic [NUM_SLICES-1:0][5:0]           taken_q;
-  logic [NUM_SLICES-1:0]                half_q;
-  logic [NUM_SLICES-1:0][5:0]           number_q;
-  logic [NUM_SLICES-1:0][HOST_W-1:0]    host_q;
+  logic [ NUM_HOSTS-1:0]                 pair_host;
+  logic [    HOST_W-1:0]                 pair_host_index;
+  logic [NUM_SLICES-1:0]                 half_taken;
+  logic [           5:0]                 admitted_q;
+  logic [NUM_SLICES-1:0][           5:0] taken_q;
+  logic [NUM_SLICES-1:0]                 half_q;
+  logic [NUM_SLICES-1:0][           5:0] number_q;
+  logic [NUM_SLICES-1:0][    HOST_W-1:0] host_q;
   logic [NUM_SLICES-1:0][PAIR_IDX_W-1:0] entry_q;
 
   always_comb begin
