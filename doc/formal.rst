@@ -10,9 +10,10 @@ retirement for the slots of pair halves. Each unit has a harness in
 ``formal/`` that drives the unit's inputs freely within stated assumptions
 and keeps a shadow of what the unit must do. Each property is also written as a concurrent assertion in the unit's
 bound checker in ``rtl/chk/``, so every simulation checks it at the full
-size. There are two exceptions. The write slots' time to B needs memory
-that answers in a fixed time, and the poison mark of a probe or an answer
-in the data pipeline is a signal of the ECC build's own logic.
+size. There are three exceptions. The write slots' time to B needs memory
+that answers in a fixed time. The poison mark of a probe or an answer in
+the data pipeline is a signal of the ECC build's own logic, and the
+pipeline's write address at D7 is the slot's entry by a direct assignment.
 
 Lock table
 ----------
