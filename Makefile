@@ -89,7 +89,8 @@ FORMAL_TASKS := \
   lam_pair:prove lam_pair:prove_full lam_pair:cover \
   lam_pair_park:prove lam_pair_park:cover lam_sarb:prove lam_sarb:cover \
   lam_lcache_issue:prove lam_lcache_issue:cover lam_lcache_pipe:prove lam_lcache_pipe:cover \
-  lam_alu:prove lam_alu:cover lam_lcache_retire:prove lam_lcache_retire:cover
+  lam_alu:prove lam_alu:cover lam_lcache_retire:prove lam_lcache_retire:cover \
+  lam_rbuf_pair:prove lam_rbuf_pair:cover
 
 # The snoop filter tasks take about 10 minutes of processor time together,
 # so CI leaves them to FULL=1, which every release runs.

@@ -5,8 +5,8 @@ We prove these units with SymbiYosys at reduced sizes: the lock table, the
 multi-port FIFO behind its queues, the request buffer's free list, the host
 ports with the slice arbiter, the write slots of the memory manager, the
 snoop filter, the BI tracker, the pair entries, the park unit, the slice
-arbiter's pair admission, and the issue stage, data pipeline, ALU and
-retirement for the slots of pair halves. Each unit has a harness in
+arbiter's pair admission, and the request buffer's pair control, issue
+stage, data pipeline, ALU and retirement for the slots of pair halves. Each unit has a harness in
 ``formal/`` that drives the unit's inputs freely within stated assumptions
 and keeps a shadow of what the unit must do. Each property is also written as a concurrent assertion in the unit's
 bound checker in ``rtl/chk/``, so every simulation checks it at the full
@@ -1393,8 +1393,9 @@ asserts each of these as ``vote_live_a``, ``one_vote_a``,
 ``withdraw_after_yes_a``, ``yes_before_final_a``, ``final_once_a`` and
 ``final_after_decision_a``, so every simulation checks them.
 
-Not proved here: that the slices keep these rules, and that the arbiter takes
-the entry it was offered into both halves' requests.
+Not proved here: that the slices keep these rules. That the arbiter takes
+the entry it was offered into both halves' requests is proved under Pair
+order at the slice arbiter.
 
 Park unit
 ---------
@@ -1499,18 +1500,19 @@ Lines of pairs not applied
 --------------------------
 
 No single unit decides whether a final slot writes its line, so the claim
-that a pair not applied changes neither line rests on a chain of six parts.
-Five are proved and one is read in the design. Each proved part is a unit
-of its own, and its assumptions are properties that another part proves:
+that a pair not applied changes neither line rests on a chain of seven
+parts, each proved on a unit of its own. The assumptions of each part are
+properties that another part proves:
 
 #. ``lam_pair`` sends a decision with applied set only after two yes votes
    (``lam_pair`` ``prove`` and ``prove_full`` above).
 #. ``lam_pair_park`` marks a half applied only after a decision that said
    applied, so a no vote or a decision not applied marks it not applied
    (``lam_pair_park`` ``prove``).
-#. ``lam_rbuf`` stores the decided and applied marks at the push, under the
-   owner's request-buffer entry, and returns them to the issue stage with
-   the request. This link is read in the design, not proved.
+#. ``lam_rbuf`` returns to the issue stage, for a request-buffer entry, a
+   decided mark only after the park unit's mark since the entry's
+   allocation, with that mark's applied flag and outcome
+   (``lam_rbuf_pair`` ``prove``).
 #. ``lam_lcache_issue`` issues a half that is not decided applied only as
    a probe, an answer or the fold ahead of a probe. A probe or an answer
    makes no change to the line's state, poison or posting hosts, except the
@@ -1524,16 +1526,17 @@ of its own, and its assumptions are properties that another part proves:
    (``lam_lcache_pipe`` ``prove``). The ALU is left free, with the
    assumption of the next part.
 #. ``lam_alu`` hands such a line back unchanged at D3 and again at D6
-   (``lam_alu`` ``prove``), and ``lam_lcache_retire`` sets no sticky flags,
-   writes no memory data and no request rewrite for a probe or an answer,
-   and answers an answer not applied, with match and flags 0
-   (``lam_lcache_retire`` ``prove``).
+   (``lam_alu`` ``prove``).
+#. ``lam_lcache_retire`` sets no sticky flags, writes no memory data and
+   no request rewrite for a probe or an answer, and answers an answer not
+   applied, with match and flags 0 (``lam_lcache_retire`` ``prove``).
 
 The operand that the pipeline reads at D2 is the entry's line by the
-pipeline's forwarding, which these proofs do not cover. The tag unit writes
-state, poison and sticky flags only from the issue stage, D3 and
-retirement, and a half's way stays pinned until its final slot, so no
-eviction or fill replaces it. These are read in the design. The simulation
+pipeline's forwarding, which these proofs do not cover. The tag unit
+changes an entry's state, poison and sticky flags only through the issue
+stage, the poison mark at D3, retirement and the miss queue's victim
+grant, and a half's way stays pinned until its final slot, so it is never
+a victim. These are read in the design. The simulation
 assertions ``probe_answer_keeps_line_a`` and
 ``probe_answer_writes_read_line_a`` check the ALU link and the write at D7
 in every test.
@@ -1545,6 +1548,12 @@ in every test.
    * - Task
      - Harness
      - Simulation assertions
+   * - ``lam_rbuf_pair``
+     - The request buffer at eight entries. Every input is free, except
+       that intake allocates only an offered entry and the park unit never
+       marks the entry that intake allocates in the same cycle.
+     - ``lam_rbuf_pair_chk``: ``pair_control_read_a``,
+       ``decided_mark_read_a``, ``decided_not_allocated_a``
    * - ``lam_lcache_issue``
      - The issue stage with its owner queues. Every input is free. It
        assumes that a selected half is a WRITE or fetching half that is not
@@ -1573,24 +1582,28 @@ in every test.
      - ``answer_keeps_flags_a``, ``probe_no_response_a``,
        ``probe_answer_no_memory_write_a``, ``answer_response_a``
 
-The issue, pipeline and ALU properties at D3 and of retirement hold in
-every cycle whatever the unit's state, so one step of induction proves
-them. The pipeline and ALU prove the carried line with stage invariants.
+The request buffer proof asserts that the unit's pair flags and marks
+match the shadow. The issue, pipeline and ALU properties at D3 and those
+of retirement hold in every cycle whatever the unit's state, so one step
+of induction proves them. The pipeline and ALU prove the carried line with stage invariants.
 The frontend turns some case statements into ROMs, whose contents the
 induction step would leave free, so the pipeline, ALU and retirement
 scripts map ROMs back to logic before the proof.
 
+That a parked half issues no final slot before its decision is proved in
+three parts as well: the park unit pushes it only after its decision, the
+request buffer shows it decided only after the push, and the issue stage
+issues a final slot only for a decided half. The ready FIFO between them
+needs no proof for this, because the issue stage checks the mark of
+whatever owner comes.
+
 What is not proved here:
 
-* Request-buffer storage of the pair marks, the pipeline's forwarding and
-  the tag unit's write ports, as said above.
+* The pipeline's forwarding and the tag unit's write ports, as said
+  above.
 * The contents of the writes that the specification allows a probe: the
   fill, an ECC correction and the poison of a double-bit error. The proofs
   allow exactly these and take them to be made as for any owner.
-* That a parked half issues no final slot before its decision rests on the
-  park unit (its push) and the issue stage (a final slot needs the
-  request buffer's decided mark), which are both proved, and on the
-  request buffer setting that mark only at the push, which is read.
 * A bound on the time to a decision, which depends on ``lam_pair`` and the
   other slice.
 
@@ -1622,6 +1635,9 @@ table gives the first failing cycle.
    * - ``lam_sarb``
      - Slice 1's Arbitrate register does not load a pair
      - Fails. From reset, the slice's pair count fails in cycle 2
+   * - ``lam_rbuf``
+     - An allocation leaves the entry's decided mark as it was
+     - Fails. From reset, the decided mark fails in cycle 3
    * - ``lam_lcache_issue``
      - An answer updates the tag state
      - Fails. From reset, the answer's state change fails in cycle 2
@@ -1889,6 +1905,16 @@ took about half the time of Bitwuzla on the ``tags`` induction step.
      - Cover, 2 of 2 within 2 cycles
      - 0 s
      - 0 s
+   * - ``lam_rbuf_pair`` ``prove``
+     - Request buffer pair control, 8 entries
+     - Induction, k = 1
+     - 1 s
+     - 0 s
+   * - ``lam_rbuf_pair`` ``cover``
+     - Request buffer pair control, 8 entries
+     - Cover, 3 of 3 within 8 cycles
+     - 1 s
+     - 0 s
 
 The times are from one run of ``make formal`` on the shared 8-core machine
 while other jobs kept its load between 15 and 45, so the wall times are
@@ -1928,9 +1954,9 @@ The three rows of ``lam_pair`` are from one run of those tasks alone with the
 commands of ``make formal``, one at a time, at a load near 7. The whole
 ``lam_pair`` unit adds about 10 s of processor time to ``make formal``.
 
-The twelve rows from ``lam_pair_park`` on are from one run of ``make formal``
+The fourteen rows from ``lam_pair_park`` on are from runs of ``make formal``
 with ``FORMAL_TASKS`` set to these tasks and ``FORMAL_JOBS=1``, at a load
-near 10. Together they add about 130 s of processor time to ``make
+near 10 (the two ``lam_rbuf_pair`` rows from a later run of their own). Together they add about 130 s of processor time to ``make
 formal``, and no task takes more than 43 s. The cover statements are: for
 the park unit, an applied push, a push after a compare decision, a push
 after the half's own no vote, a withdrawal, a decision in the cycle of
@@ -1943,8 +1969,9 @@ operation and drop slots, probes as read return and operation slots, the
 fold of a half and an applied final slot; for the pipeline, an answer and a
 fill probe writing at D7, a CAS at D3 and a drop slot at D7; for the ALU, a
 CAS that matches, a READ of an accumulating line and a kept line at D6 while
-a floating-point add enters at D3; and for retirement, an answer and a fill probe's
-vote.
+a floating-point add enters at D3; for retirement, an answer and a fill
+probe's vote; and for the request buffer, an applied mark read, a compare
+outcome read and an allocation over a decided entry.
 
 When these assertions were first bound, ``make test`` on the default build
 (seed 1) passed 63 of 64 runs. The one failure, ``lock_set_full`` (now

@@ -220,3 +220,111 @@ bind lam_pair_park lam_pair_park_chk park_chk (
     .pending_q              (pending_q),
     .owner_q                (owner_q)
 );
+
+// Assertions for the pair control of lam_rbuf, bound into every instance.
+module lam_rbuf_pair_chk
+  import lam_pkg::*;
+  import lam_lcache_pkg::*;
+#(
+    parameter  bit          LAM_PAIR = 1'b1,
+    parameter  int unsigned ENTRIES  = RBUF_ENTRIES,
+    localparam int unsigned IDX_W    = $clog2(ENTRIES)
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           intake_rbuf_alloc,
+    input logic          [     IDX_W-1:0] rbuf_intake_idx,
+    input logic                           intake_rbuf_pair_valid,
+    input logic          [PAIR_IDX_W-1:0] intake_rbuf_pair_entry,
+    input logic                           park_rbuf_decided_valid,
+    input logic          [     IDX_W-1:0] park_rbuf_decided_idx,
+    input logic                           park_rbuf_applied,
+    input lam_pair_out_e                  park_rbuf_out,
+    input logic          [     IDX_W-1:0] issue_rbuf_host_idx,
+    input logic                           rbuf_issue_pair,
+    input logic          [PAIR_IDX_W-1:0] rbuf_issue_pair_entry,
+    input logic                           rbuf_issue_decided,
+    input logic                           rbuf_issue_applied,
+    input lam_pair_out_e                  rbuf_issue_pair_out
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // SHADOW OF EACH ENTRY
+  // Since its allocation: its pair fields, and the park unit's decided
+  // mark with its applied flag and outcome.
+  logic          [ENTRIES-1:0]                 pair_q;
+  logic          [ENTRIES-1:0][PAIR_IDX_W-1:0] entry_q;
+  logic          [ENTRIES-1:0]                 decided_q;
+  logic          [ENTRIES-1:0]                 applied_q;
+  lam_pair_out_e [ENTRIES-1:0]                 out_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_q    <= '0;
+      entry_q   <= '0;
+      decided_q <= '0;
+      applied_q <= '0;
+      out_q     <= {ENTRIES{PO_RETRY}};
+    end else begin
+      if (park_rbuf_decided_valid) begin
+        decided_q[park_rbuf_decided_idx] <= 1'b1;
+        applied_q[park_rbuf_decided_idx] <= park_rbuf_applied;
+        out_q[park_rbuf_decided_idx]     <= park_rbuf_out;
+      end
+      if (intake_rbuf_alloc) begin
+        pair_q[rbuf_intake_idx]    <= LAM_PAIR && intake_rbuf_pair_valid;
+        entry_q[rbuf_intake_idx]   <= intake_rbuf_pair_entry;
+        decided_q[rbuf_intake_idx] <= 1'b0;
+      end
+    end
+  end
+
+  decided_not_allocated_a :
+  assert property (intake_rbuf_alloc && park_rbuf_decided_valid
+      |-> park_rbuf_decided_idx != rbuf_intake_idx);
+
+  // The issue stage reads the decided mark only after the park unit's mark
+  // since the entry's allocation, with that mark's applied flag. The index
+  // is unknown while the ready FIFO's head has never been written.
+  logic index_known;
+
+  assign index_known = !$isunknown(issue_rbuf_host_idx);
+
+  pair_control_read_a :
+  assert property (index_known |-> (rbuf_issue_pair == pair_q[issue_rbuf_host_idx])
+      && (rbuf_issue_decided == decided_q[issue_rbuf_host_idx])
+      && (!pair_q[issue_rbuf_host_idx]
+      || (rbuf_issue_pair_entry == entry_q[issue_rbuf_host_idx])));
+
+  decided_mark_read_a :
+  assert property (index_known && decided_q[issue_rbuf_host_idx]
+      |-> (rbuf_issue_applied == applied_q[issue_rbuf_host_idx])
+      && (rbuf_issue_pair_out == out_q[issue_rbuf_host_idx]));
+
+endmodule
+
+bind lam_rbuf lam_rbuf_pair_chk #(
+    .LAM_PAIR(LAM_PAIR),
+    .ENTRIES (ENTRIES)
+) rbuf_pair_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .intake_rbuf_alloc      (intake_rbuf_alloc),
+    .rbuf_intake_idx        (rbuf_intake_idx),
+    .intake_rbuf_pair_valid (intake_rbuf_pair_valid),
+    .intake_rbuf_pair_entry (intake_rbuf_pair_entry),
+    .park_rbuf_decided_valid(park_rbuf_decided_valid),
+    .park_rbuf_decided_idx  (park_rbuf_decided_idx),
+    .park_rbuf_applied      (park_rbuf_applied),
+    .park_rbuf_out          (park_rbuf_out),
+    .issue_rbuf_host_idx    (issue_rbuf_host_idx),
+    .rbuf_issue_pair        (rbuf_issue_pair),
+    .rbuf_issue_pair_entry  (rbuf_issue_pair_entry),
+    .rbuf_issue_decided     (rbuf_issue_decided),
+    .rbuf_issue_applied     (rbuf_issue_applied),
+    .rbuf_issue_pair_out    (rbuf_issue_pair_out)
+);
