@@ -1661,7 +1661,9 @@ seed 11) on ``parked_waits_decision_a`` and ``push_once_per_decision_a``,
 the second ``lam_sarb`` fault failed ``pair_order`` on ``pair_one_behind_a``,
 ``pair_lands_a`` and ``grant_lands_a``, and the first ``lam_lcache_issue``
 fault failed ``pair_ops`` on ``probe_answer_keep_state_a`` and
-``answer_is_final_a``. The first ``lam_sarb`` fault passed ``pair_order``,
+``answer_is_final_a``. The ``lam_rbuf`` fault failed ``pair_random`` on
+``pair_control_read_a`` and ``final_after_probe_a``. It passed ``pair_ops``,
+which never reuses a request-buffer entry. The first ``lam_sarb`` fault passed ``pair_order``,
 ``pair_random`` and ``pair_slice``, because in these tests slice 1 never
 held its Arbitrate register while a pair was grantable and slice 0 could
 take. Only the proof catches it.
