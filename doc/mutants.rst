@@ -1,7 +1,7 @@
 Planted faults
 ==============
 
-The table ``dv/mutants/mutants.tsv`` holds 38 deliberate test bugs, each a
+The table ``dv/mutants/mutants.tsv`` holds 46 deliberate test bugs, each a
 one-line change to a unit of the RTL. ``make mutants`` copies the tree once
 per row into ``build/mutants/``, changes the line in that copy and runs the
 row's test on it. The design itself is never changed. A row names either a
@@ -41,6 +41,10 @@ line is gone.
    * - M39
      - 1122
      - the same three files, one data row
+   * - M40 to M47
+     - 1123
+     - ``lam_pair.sv`` and ``lam_pair_park.sv``, four control and four data
+       rows
 
 M35 fell on a continuation line of the parameter check in ``lam_bi_trk``.
 Its copy stops at elaboration on the check's ``$error``, so the row left the
@@ -120,6 +124,10 @@ the table says otherwise. Two methods are used.
      - Yosys equivalence passes on ``lam_sfilt`` at 64 sets (the slice64
        build), with a bound on the write queues proven in the same run
      - A, F, G
+   * - ``lam_pair.ys``
+     - M45
+     - Yosys equivalence passes on ``lam_pair`` with its 32 entries
+     - A, B
 
 The Yosys equivalence passes match the signals of the two copies by name,
 then prove every matched signal and every output equal
@@ -160,7 +168,8 @@ kill, ``lam_intake.ys`` fails on M09, ``lam_csr.ys`` on M24 and
 in a scratch copy for the check: ``valid_d6`` taken from ``valid_d4`` in
 ``lam_alu_fp`` fails ``merge_gate``, and the adder's result loaded on
 ``valid_d4`` fails ``fadd_narrow``. ``lam_sfilt.ys`` fails on M36, which the
-tests kill, with 512 cells of ``pinned_q`` unproven.
+tests kill, with 512 cells of ``pinned_q`` unproven. ``lam_pair.ys`` fails
+on M47 with 64 cells unproven and on M41 with 32.
 
 Reads past the end of the mask
 ------------------------------
@@ -199,6 +208,23 @@ and the iteration is guarded by ``4 < queue_count_q``.
   copies' other signals. Without those cells the proof fails at 64 sets,
   with 288 cells unproven.
 
+Reads past the end of the free entries
+--------------------------------------
+
+M45 starts the loop of ``lowest_set`` in ``lam_pair`` at ``ENTRIES + 1``
+instead of ``ENTRIES - 1``. The function picks the entry that the pair unit
+offers next, and its loop runs from the highest bit down, so the lowest set
+bit is written last. The first two iterations read bits 33 and 32 of the
+32-bit vector, which do not exist.
+
+* The simulator reads them as X and does not take the if, so it never
+  writes the result there.
+* Read as 0 by ``lam_pair.ys`` (B above), the if is not taken either.
+* Read as 1, the two iterations write 1 and then 0, since an entry index
+  has five bits and 32 wraps to 0. The loop then goes on from 0, the value
+  that the unmutated function starts from. We ran ``lam_pair.ys`` once by
+  hand with ``setundef -one`` and it proved the copies equal as well.
+
 What is not proved
 ------------------
 
@@ -211,6 +237,10 @@ What is not proved
   equivalent.
 * Starts where a matched flop differs between the copies (A above). Both
   copies start with X in the simulator.
+* For M45, a ``lam_pair`` with other than 32 entries. Every build has 32.
+  With fewer entries and the X read as 1, the mutated function would
+  return ``ENTRIES`` for a vector with no bit set instead of 0. This was
+  read, not run.
 * For M38, the default size of 512 sets and the filter of slice 1
   (``SLICE_ID`` 1). Two runs at 512 sets were killed by the system after
   about ten minutes with the shared machine's memory nearly full, and a
@@ -226,9 +256,9 @@ Results
    * - Outcome
      - Rows
    * - killed
-     - 30
+     - 37
    * - equivalent
-     - 6 (M01, M14, M16, M25, M26, M38)
+     - 7 (M01, M14, M16, M25, M26, M38, M45)
    * - waived
      - 2 (M22, M32)
    * - survived
@@ -236,10 +266,12 @@ Results
    * - failed
      - 0
 
-The figures come from one run of ``make mutants`` with ``MUTANT_JOBS=3``,
-which took 1483 s on a machine shared with other work, at load averages
-between 9 and 20 where we looked. The table now holds two waived rows, the
-most it may hold.
+The figures come from one run of ``make mutants`` with ``MUTANT_JOBS=1``,
+which took 1478 s on a machine shared with other work, at load averages
+between 6 and 10 where we looked. The 17 unmutated tests took part of that
+time, and CI takes them from its own ``make test`` instead. The eight rows on
+the pair units took 73 s of it. The table holds two waived rows, the most it
+may hold, so a row drawn later must be killed or proved equivalent.
 
 The rows on the snoop filter and the BI tracker ended as below. A kill by a
 checker means a concurrent assertion of the unit's bound checker failed in
@@ -287,6 +319,58 @@ the test.
      - ``bi_random``
      - killed by ``masks_are_open_pairs_a``
 
+The rows on the pair units ended as below. We named ``smoke`` for M40 and
+M42 because they act from reset on, before any pair is sent.
+
+.. list-table:: Rows on the pair units
+   :header-rows: 1
+   :widths: 8 22 24 46
+
+   * - Row
+     - Unit
+     - Test
+     - Outcome
+   * - M40
+     - ``lam_pair_park``
+     - ``smoke``
+     - killed by ``final_once_a``, since the final report left on by reset
+       names no live entry in the first cycle after it
+   * - M41
+     - ``lam_pair``
+     - ``pair_slice``
+     - killed by ``decision_once_a`` and ``decision_for_parked_a``
+   * - M42
+     - ``lam_pair_park``
+     - ``smoke``
+     - killed by ``withdraw_parked_once_a``
+   * - M43
+     - ``lam_pair``
+     - ``pair_slice``
+     - killed by ``offer_any_free_a``
+   * - M44
+     - ``lam_pair_park``
+     - ``pair_slice``
+     - killed by ``park_entry_free_a``
+   * - M45
+     - ``lam_pair``
+     - ``proof:lam_pair``
+     - equivalent
+   * - M46
+     - ``lam_pair_park``
+     - ``pair_slice``
+     - killed by the test, with pairs answered ``ST_RETRY`` in three of
+       its four steps
+   * - M47
+     - ``lam_pair``
+     - ``pair_slice``
+     - killed by ``offer_lowest_a``
+
+M46 lets every half that has been parked for two cycles withdraw, whether
+its set is held or not. The step with a CAS pair on one cached and one
+missing line should kill it at any seed, since the cached half stays parked
+for the whole fill of the other. We ran seed 1 only. The FETCH_ADD pairs on two missing lines catch it
+only when the two fills return at least three cycles apart.
+
 The proofs took the times below, as wall clock and as the CPU time that the
 tools reported.
 
@@ -299,28 +383,32 @@ tools reported.
      - CPU
    * - M01
      - ``lam_alu_fp.sby``
-     - 170 s
-     - 152 s over four tasks
+     - 25 s
+     - 115 s over four tasks
    * - M14
      - ``lam_alu_fp.sby``
-     - 101 s
-     - 285 s over four tasks
+     - 19 s
+     - 89 s over four tasks
    * - M38
      - ``lam_sfilt.ys``
-     - 222 s
-     - 182 s
+     - 202 s
+     - 201 s
    * - M26
      - ``lam_csr.ys``
-     - 69 s
-     - 32 s
+     - 16 s
+     - 16 s
    * - M25
      - ``lam_alu_fp_lane.ys``
-     - 64 s
-     - 27 s
+     - 12 s
+     - 12 s
    * - M16
      - ``lam_intake.ys``
-     - 25 s
-     - 9 s
+     - 5 s
+     - 4 s
+   * - M45
+     - ``lam_pair.ys``
+     - 3 s
+     - 3 s
 
 Planted faults against the back-invalidation checks
 ---------------------------------------------------
