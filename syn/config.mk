@@ -39,5 +39,11 @@ export PLACE_DENSITY = 0.50
 # so they stay at their defaults and the limit is passed with the layout
 # tool's own options (see tools/README.rst).
 
+# TIMING REPAIR
+# Hold is repaired to 10 ps above zero. Repaired to zero, one register pair in
+# the data pipeline's slot shift came out 1.7 ps short at the fast corner
+# after routing, which the repair before it had not seen.
+export HOLD_SLACK_MARGIN = 10
+
 # SIGN-OFF REPORT
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_signoff.tcl
