@@ -7,9 +7,11 @@ COV_VERILATOR ?= verilator
 COV_MERGE ?= verilator_coverage
 COV_CC ?= cc
 # The default build alone is measured unless BUILD=all asks for every
-# build. It reaches every bin, and the minimal build added no covered line or
-# branch to it. All builds together cover a few lines more.
-COV_BUILDS := $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),default)
+# build, or BUILD names one other build to measure alone. The default build
+# reaches every bin, and the minimal build added no covered line or branch to
+# it. All builds together cover a few lines more.
+COV_BUILDS := $(if $(filter all,$(BUILD)),$(DV_ALL_BUILDS),$(or $(BUILD),default))
+COV_UNKNOWN := $(filter-out $(DV_ALL_BUILDS),$(COV_BUILDS))
 COV_JOBS ?= $(DV_JOBS)
 COV_TIMEOUT ?= $(DV_TIMEOUT)
 COV_EXCLUSIONS := dv/coverage_exclusions.txt
@@ -36,8 +38,9 @@ COV_SPLIT := --output-split 100000 --output-split-cfuncs 3000 --output-groups 8
 # difference we could measure to the run time of the tests we timed.
 COV_CXX_OPT := OPT_FAST="-O1 -fno-tree-fre -fno-tree-dse -fno-tree-pta" OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-# The default build runs the whole list and the option builds their subset.
-COV_TESTS = $(if $(filter default,$(1)),$(DV_TESTS),$(DV_OPTION_TESTS))
+# The default build runs the whole list, and so does a build measured alone.
+# Under BUILD=all the option builds run their subset.
+COV_TESTS = $(if $(filter default,$(1))$(filter-out all,$(BUILD)),$(DV_TESTS),$(DV_OPTION_TESTS))
 COV_RUNS := $(foreach b,$(COV_BUILDS),$(patsubst %,$(COV_OUT)/$(b)/%.result,$(call COV_TESTS,$(b))))
 COV_BINARIES := $(foreach b,$(COV_BUILDS),$(COV_OUT)/$(b)/obj/vtb)
 
@@ -51,6 +54,7 @@ coverage: coverage-check
 	  --merge $(COV_MERGE) --seconds $$(($$(date +%s) - begin)) $(COV_RUNS)
 
 coverage-check:
+	@$(if $(COV_UNKNOWN),echo "coverage: no build named $(COV_UNKNOWN) in DV_ALL_BUILDS of dv/tests.mk" >&2; exit 1)
 	@command -v $(COV_VERILATOR) >/dev/null || { echo "coverage: $(COV_VERILATOR) not found" >&2; exit 1; }
 	@command -v $(COV_MERGE) >/dev/null || { echo "coverage: $(COV_MERGE) not found" >&2; exit 1; }
 	@test -f dv/tests.mk || { echo "coverage: dv/tests.mk is missing" >&2; exit 1; }
