@@ -51,7 +51,7 @@ coverage: coverage-check
 	@begin=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j$(COV_JOBS) coverage-runs SEED=$(SEED) || true; \
 	python3 dv/coverage_report.py --out $(COV_OUT) --exclusions $(COV_EXCLUSIONS) --known $(DV_KNOWN) \
-	  --merge $(COV_MERGE) --seconds $$(($$(date +%s) - begin)) $(COV_RUNS)
+	  --points $(COV_POINTS) --builds "$(COV_BUILDS)" --merge $(COV_MERGE) --seconds $$(($$(date +%s) - begin)) $(COV_RUNS)
 
 coverage-check:
 	@$(if $(COV_UNKNOWN),echo "coverage: no build named $(COV_UNKNOWN) in DV_ALL_BUILDS of dv/tests.mk" >&2; exit 1)

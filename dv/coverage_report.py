@@ -15,6 +15,12 @@ ARM_COMMENTS = {"if", "else", "elsif", "case"}
 
 POINT = re.compile(r"^C '(?P<keys>[^']*)' (?P<count>\d+)$")
 
+# The cover files whose groups are built only in a build with the option.
+OPTION_FILES = {"tb/lam_cov_pair.sv": "LAM_PAIR"}
+
+GROUP = re.compile(r"^\s*covergroup\s+(\w+)")
+OPTION = re.compile(r"^\s*localparam\s+bit\s+(\w+)\s*=\s*1'b([01])\s*;")
+
 
 class ReportError(Exception):
     pass
@@ -181,6 +187,63 @@ def cover_groups(points):
     return bins
 
 
+# The cover groups declared by the files of the cover-point list, each with
+# the option it needs or None.
+def declared_groups(points_list):
+    groups = {}
+    base = os.path.dirname(points_list)
+    with open(points_list) as handle:
+        names = [line.strip() for line in handle if line.strip() and not line.startswith("#")]
+    for name in names:
+        found = False
+        with open(os.path.join(base, name)) as handle:
+            for text in handle:
+                match = GROUP.match(text)
+                if match:
+                    groups[match[1]] = OPTION_FILES.get(name)
+                    found = True
+        if not found:
+            raise ReportError(f"{points_list}: {name} declares no cover group")
+    return groups
+
+
+# The bit options of a build, from the configuration package its file list
+# names first.
+def build_options(build):
+    list_file = os.path.join("rtl", "build", f"{build}.f")
+    with open(list_file) as handle:
+        first = handle.readline().strip()
+    options = {}
+    with open(os.path.normpath(os.path.join(os.path.dirname(list_file), first))) as handle:
+        for text in handle:
+            match = OPTION.match(text)
+            if match:
+                options[match[1]] = match[2] == "1"
+    if not options:
+        raise ReportError(f"{list_file}: no build options found in {first}")
+    return options
+
+
+# Every group must be recorded that some measured build builds, and no other.
+def check_groups(declared, recorded, builds):
+    options = [build_options(build) for build in builds]
+    problems = []
+    notes = []
+    for group, option in sorted(declared.items()):
+        if option is not None and any(option not in found for found in options):
+            raise ReportError(f"a measured build does not set {option}")
+        built = option is None or any(found[option] for found in options)
+        if built and group not in recorded:
+            problems.append(f"cover group {group} recorded no bins")
+        if not built and group in recorded:
+            problems.append(f"cover group {group} recorded bins in a build without {option}")
+        if not built:
+            notes.append(f"{group} not built, no measured build has {option}")
+    for group in sorted(recorded - set(declared)):
+        problems.append(f"cover group {group} is not declared in the cover-point list")
+    return problems, notes
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -188,6 +251,8 @@ def main():
     parser.add_argument("--merge", default="verilator_coverage")
     parser.add_argument("--seconds", type=int, default=0)
     parser.add_argument("--known", required=True)
+    parser.add_argument("--points", required=True)
+    parser.add_argument("--builds", required=True)
     parser.add_argument("results", nargs="+")
     args = parser.parse_args()
 
@@ -202,6 +267,9 @@ def main():
         points = parse_points(merge(args.merge, args.out, passed))
         per_file, line_hits, arm_hits = measure(rtl_points(points, exclusions))
         groups = cover_groups(points)
+        group_problems, group_notes = check_groups(
+            declared_groups(args.points), {group for group, _ in groups}, args.builds.split()
+        )
     except (OSError, ReportError, ValueError) as error:
         for problem in problems:
             print(f"coverage: {problem}", file=sys.stderr)
@@ -249,6 +317,8 @@ def main():
         missed += [f"{group}.{item}.{name}" for name, count in entries if count == 0]
     for name in missed:
         report.append(f"  missed: {name}")
+    for note in group_notes:
+        report.append(f"  {note}")
 
     unused = [e["text"] for e in exclusions if not e["used"]]
     failures = []
@@ -260,6 +330,7 @@ def main():
         failures.append("no cover points were recorded")
     if missed:
         failures.append(f"{len(missed)} cover-point bins were never hit")
+    failures += group_problems
     if unused:
         failures.append("exclusions match no coverage point: " + ", ".join(unused))
 
@@ -276,7 +347,7 @@ def main():
 
     for text in summary:
         print(f"coverage: {text}")
-    for note in notes:
+    for note in notes + group_notes:
         print(f"coverage: {note}")
     for failure in failures:
         print(f"coverage: {failure}", file=sys.stderr)
