@@ -320,7 +320,19 @@ def main():
     for note in group_notes:
         report.append(f"  {note}")
 
-    unused = [e["text"] for e in exclusions if not e["used"]]
+    # An exclusion of a file that no measured build elaborates is noted, and
+    # one that misses the points of an elaborated file fails.
+    measured_files = {point["f"] for point in points}
+    unused = [
+        e["text"]
+        for e in exclusions
+        if not e["used"] and (e["file"] in measured_files or not os.path.isfile(e["file"]))
+    ]
+    group_notes += [
+        f"exclusion {e['text']} not applied, no measured build has the file"
+        for e in exclusions
+        if e["file"] not in measured_files and os.path.isfile(e["file"])
+    ]
     failures = []
     if line_percent < LINE_TARGET:
         failures.append(f"line coverage {line_percent:.1f}% is below {LINE_TARGET:.0f}%")
@@ -334,6 +346,7 @@ def main():
     if unused:
         failures.append("exclusions match no coverage point: " + ", ".join(unused))
 
+    report += [f"  {note}" for note in group_notes if note.startswith("exclusion ")]
     summary = [
         f"line coverage {line_percent:.1f}% ({totals[0]} of {totals[1]})",
         f"branch coverage {branch_percent:.1f}% ({totals[2]} of {totals[3]})",
