@@ -2,19 +2,93 @@ Coverage
 ========
 
 ``make coverage`` measures line and branch coverage of the RTL and the bins
-of the testbench's cover groups on the default build, and on every build
-with ``BUILD=all``. The counts of all runs are merged, and the target fails
-below 90% of lines or of branches, or when any bin is never hit. The groups
-are sampled by modules in ``dv/tb/`` that are bound into the design and
-listed in ``dv/coverage.f``. The test build of the simulator does not read
-them.
+of the testbench's cover groups on the default build, on every build with
+``BUILD=all``, and on one other build alone with ``BUILD=<build>``. A build
+measured alone runs the whole suite, as the default build does, and under
+``BUILD=all`` the option builds run their short list. The counts of all runs
+are merged, and the target fails below 90% of lines or of branches, or when
+any bin is never hit. The groups are sampled by modules in ``dv/tb/`` that
+are bound into the design and listed in ``dv/coverage.f``. The test build of
+the simulator does not read them.
+
+The groups of ``lam_cov_pair`` are built only where LAM_PAIR is on. The
+other groups are built in every build. We have not measured a build without
+LAM_BI alone, and we expect it to miss back-invalidation bins.
+
+``dv/coverage_exclusions.txt`` holds the lines left out of the counts, each
+with its reason. All four ranges are case arms that end in ``return``
+inside a function, which Verilator 5.052 counts as never run although the
+function runs. An exclusion of a file that no measured build elaborates (the
+park unit in ``no_pair``) is noted in the report and does not fail it.
 
 CI measures the default build only, and the release runs measure every
 build. A run over the default and minimal builds gave the same line and
 branch figures as the default build alone, and the default build reaches
 every bin on its own. On release 1.1 the default build reached 3,100 of
 3,119 lines and 1,316 of 1,339 branches, and all seven builds together 3,106
-and 1,318.
+and 1,318 (``make coverage BUILD=all``).
+
+Figures
+-------
+
+We measured the builds below at SEED=1 on the revision that added the pair
+cover points. ``BUILD=all`` was not run on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Result
+   * - ``make coverage``
+     - 99.3% of lines (3,524 of 3,548), 98.3% of branches (1,485 of
+       1,511), 160 of 160 bins, 4 exclusions, 226 runs of which one known
+       issue is left out of the counts
+
+The units of the two-line operations and the cache, from the report of
+``make coverage``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - ``lam_pair``
+     - 68 of 68
+     - 34 of 34
+   * - ``lam_pair_park``
+     - 52 of 52
+     - 27 of 27
+   * - ``lam_sarb``
+     - 46 of 46
+     - 26 of 26
+   * - ``lam_hport``
+     - 198 of 198
+     - 94 of 94
+   * - ``lam_lcache_issue``
+     - 292 of 292
+     - 46 of 46
+   * - ``lam_lcache_miss``
+     - 57 of 57
+     - 27 of 27
+   * - ``lam_lcache_pipe``
+     - 190 of 190
+     - 82 of 82
+   * - ``lam_lcache_ready``
+     - 70 of 70
+     - 33 of 33
+   * - ``lam_lcache_retire``
+     - 278 of 278
+     - 73 of 73
+   * - ``lam_lcache_tag``
+     - 94 of 94
+     - 44 of 44
+
+The park unit's three excluded lines are the arms of its outcome function.
+A run of ``make coverage`` before they were excluded reported 52 of 55
+lines and 27 of 30 branches for it.
 
 Cover groups
 ------------
@@ -66,6 +140,26 @@ Cover groups
      - ``lam_cov_bi``, BI and response channels
      - A BI for a line reaches a host before or after the response of its
        READ_S of that line
+   * - ``pair_outcome_cg``
+     - ``lam_cov_pair``, slice trace, votes and intake
+     - Pair class (READ, WRITE, fetching other than CAS, CAS) against the
+       outcome (applied, CAS mismatch, poison, retry, intake error), the 15
+       pairs that the specification allows
+   * - ``vote_order_cg``
+     - ``lam_cov_pair``, votes
+     - The half in slice 0 votes first, the half in slice 1 votes first, or
+       both vote in one cycle
+   * - ``pair_meet_cg``
+     - ``lam_cov_pair``, intake and votes
+     - A single request on a pair's line ahead of the pair, and one taken in
+       behind it while a half of the pair is parked
+   * - ``pair_bi_wait_cg``
+     - ``lam_cov_pair``, slice BI ports
+     - A half in slice 0 or in slice 1 sends BIs for its line and waits for
+       them
+   * - ``pair_extent_cg``
+     - ``lam_cov_pair``, extent table and intake
+     - An extent update waits for a half in slice 0 or in slice 1
 
 Back-invalidation from the ports
 --------------------------------
@@ -116,8 +210,60 @@ A reservation recall that happens to run during an extent write is not
 checked for left-out holders. None of these cases decides a pass or a
 failure, because the scoreboard and the copies checker do the checking.
 
+Two-line operations
+-------------------
+
+``lam_cov_pair`` is bound into ``lam_top`` and watches the requests that
+each slice takes from the slice arbiter, the votes and decisions between the
+slices and lam_pair, each slice's trace before the trace port, the BIs that
+each slice presents to the ports and the extent table's update requests. A
+request is counted as in flight in its slice from its intake to its
+``TR_OP`` record. FLUSH is not followed. The groups are built only in a
+build with LAM_PAIR, and the report fails if a build that has the option
+records none of their bins, or one without it records any.
+
+The class of a pair is its opcode: READ, WRITE, CAS, or one of the other
+fetching operations. Its outcome is taken when both ``TR_OP`` records of its
+pair entry have appeared:
+
+- applied, when a record has ``applied`` set,
+- intake error, when a record has a decode, access or request error,
+- retry, when a record has ``ST_RETRY``,
+- poison, when a half voted no with class other, that is on a poisoned line
+  or after its fill was answered SLVERR or DECERR, which poisons the line,
+- CAS mismatch, when a half voted no because its compare failed.
+
+Where two apply, the one higher in this list is counted. A message that fails
+the port's pair checks is also counted as an intake error of its opcode's
+class, when it is taken in by its slice with the error mark.
+
+Five of the twenty combinations cannot happen, and they are not bins:
+
+- A READ pair has no mismatch, poison or retry outcome. A READ half casts no
+  vote, so a READ pair is applied unless it has an intake error, and a READ
+  half whose memory read fails is still applied.
+- A WRITE pair and a pair of another fetching operation have no CAS
+  mismatch, because only CAS compares. A WRITE half on a poisoned line votes
+  yes, so the poison outcome of a WRITE pair comes from a failed fill only.
+
+The vote order is sampled at the second of a pair's two votes, so READ pairs
+are not counted. A withdrawal is not a vote here.
+
+A single request meets a pair ahead of it when the single is still in flight
+on the half's line when the half is taken in by that slice. It meets a pair
+behind it when it is taken in on the line of a half that has voted yes and
+has not yet received its decision. A pair half's BI wait is counted when a
+port takes a BI from a slice that is not a recall, for a line whose earliest
+change in flight in the slice's intake order is a pair half. An extent update is
+counted against a half when the half is in flight in its slice, on a line of
+the extent, in any cycle between the update's request to the extent table
+and its completion.
+
 Directed cases
 --------------
+
+The pair bins need no directed test of their own. The pair tests of the
+suite reach every one of them at SEED=1 in ``make coverage``.
 
 Two tests exist to reach bins that the rest of the suite does not:
 
