@@ -35,6 +35,7 @@ package lam_test_pkg;
   `include "lam_tests_pair_targets.svh"
   `include "lam_tests_pair_slice.svh"
   `include "lam_tests_pair_flags.svh"
+  `include "lam_tests_pair_mix.svh"
 
   function automatic lam_test create_test(string name);
     case (name)
@@ -115,6 +116,7 @@ package lam_test_pkg;
     if (t == null) t = create_pair_base_test(name);
     if (t == null) t = create_pair_slice_test(name);
     if (t == null) t = create_pair_flags_test(name);
+    if (t == null) t = create_pair_mix_test(name);
     if (t == null && name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_early") begin
       t = create_test(name.substr(0, name.len() - 7));
       if (t != null) t.early_memory = 1'b1;
