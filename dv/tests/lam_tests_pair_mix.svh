@@ -1,10 +1,11 @@
 // TWO-LINE OPERATIONS AMONG SINGLE REQUESTS
 
 // Pairs and single requests of seven hosts on the same lines, while the
-// extents of the lines are updated, hosts keep copies and answer BIs late,
-// responses and BIs are stalled for a few cycles and memory fails now and
-// then. Twelve blocks share one cache set in both slices, so halves miss, wait
-// for ways and are retried, and two blocks have sets of their own.
+// extents of the lines are updated, hosts keep copies and answer BIs late
+// (one of them up to 600 cycles late), responses and BIs are stalled for a
+// few cycles and memory fails now and then. Twelve blocks share one cache
+// set in both slices, so halves miss, wait for ways and are retried, and two
+// blocks have sets of their own.
 //
 // Four of the blocks are watched, and their lines are laid out as follows:
 // - Bytes 0 to 7 hold a version that only WRITE pairs write, the same in
@@ -44,6 +45,7 @@ class pair_single_mix_test extends lam_pair_random_base;
   localparam int unsigned Extents = 3;
   localparam int unsigned Stepper = 7;  // host that steps the counters
   localparam int unsigned CounterElement = 2;  // U64 at bytes 16 to 23
+  localparam int unsigned SlowHost = 6;
   localparam int unsigned WaitLimit = 40000;
 
   typedef struct {
@@ -307,12 +309,12 @@ class pair_single_mix_test extends lam_pair_random_base;
   endfunction
 
   // CHECKS OF THE COUNTERS
-  // Steps of block b answered, or accepted, before the cycle
+  // Steps of block b answered before the cycle, or accepted by it
   function int unsigned steps_before(int unsigned b, longint unsigned cycle, bit answered, int half = -1);
     int unsigned count = 0;
     foreach (steps[b][i]) begin
       if (half >= 0 && steps[b][i].half != half) continue;
-      if ((answered ? steps[b][i].answered : steps[b][i].accepted) < cycle) count++;
+      if (answered ? steps[b][i].answered < cycle : steps[b][i].accepted <= cycle) count++;
     end
     return count;
   endfunction
@@ -378,6 +380,10 @@ class pair_single_mix_test extends lam_pair_random_base;
     if (back_invalidation) begin
       hosts_share();
       foreach (env.hosts[h]) env.hosts[h].evict_permille = 0;
+      // One host answers late but inside the reset BI_TIMEOUT, so that the
+      // halves behind its BIs wait long with their partners parked.
+      env.hosts[SlowHost].ack_delay_min = 100;
+      env.hosts[SlowHost].ack_delay_max = 600;
     end
     weight_other = 30;
     weight_error = 2;
