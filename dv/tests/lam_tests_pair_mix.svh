@@ -57,7 +57,7 @@ class pair_single_mix_test extends lam_pair_random_base;
   line_t watched[$];
   line_t others[$];
   lam_step_t steps[WatchedBlocks][$];  // applied counter steps in order
-  bit stopped[WatchedBlocks];  // a counter line became poisoned
+  bit stopped[WatchedBlocks];  // a counter line became poisoned, or a step was not answered
   lam_pair_probe pairs[$];
   lam_probe singles[$];
   bit traffic_done;
@@ -218,7 +218,10 @@ class pair_single_mix_test extends lam_pair_random_base;
     forever begin
       lam_probe probe = issue(Stepper, fetch_add_req(half_line(watched[b], half), CounterElement, 1, ET_U64));
       wait_done(probe, WaitLimit);
-      if (!probe.responded) return;
+      if (!probe.responded) begin
+        stopped[b] = 1'b1;
+        return;
+      end
       if (probe.rsp.status == ST_ACCESS_ERR) begin
         access_retries++;
         wait_cycles($urandom_range(80, 20));
@@ -401,7 +404,7 @@ class pair_single_mix_test extends lam_pair_random_base;
     join_none
     begin
       int unsigned waited = 0;
-      while (!traffic_answered() && waited++ < 50 * WaitLimit) step();
+      while (!traffic_answered() && waited++ < 10 * WaitLimit) step();
       check(traffic_answered(), "requests of the random traffic still unanswered");
     end
     traffic_done = 1'b1;
