@@ -820,7 +820,8 @@ static void memory_write(uint64_t line, const request_t *request) {
 
 /* GRANTS */
 /* The grant comes from the record. A READ_S whose record comes nine or more cycles after its
-   host was marked must have grant 0, and the scoreboard replays the mark at that point. */
+   host was marked must have grant 0, and the scoreboard sets the marks of the record's cycle
+   before it replays the record. */
 static void take_grant(int host, uint64_t line, svBitVecVal *rsp) {
   if ((model.marked >> host) & 1) {
     model_error("READ_S of a marked host granted", line);

@@ -185,7 +185,7 @@ class lam_bi_copies;
           && !(holders.exists(rec.line) && holders[rec.line][h]))
         fail_unless_marked(h, $sformatf("held line 0x%0h until %0d, %0d cycles before the %s record of host %0d tag %0d, when its slot had issued",
                                         rec.line, span.dropped, cycle - span.dropped, rec.op.name(), rec.host, rec.tag),
-                           cycle);
+                           cycle - SlotToRecord);
     end
   endfunction
 

@@ -104,7 +104,6 @@ class lam_event;
   lam_read_result_t read;
   int unsigned extent;
   lam_extent_t value;
-  logic [NUM_HOSTS-1:0] hosts;  // EV_MARK, EV_UNMARK
   bit pair_step;  // the TR_OP that completes a pair, played with its partner's
   bit pair_alone;  // a pair half's TR_OP played on its own, see route()
 endclass
@@ -685,14 +684,6 @@ class lam_scoreboard;
       lam_model_set_extent(int'(ev.extent), int'(ev.value.host_mask), int'(ev.value.atomics_en));
       return;
     end
-    if (ev.kind == EV_MARK) begin
-      foreach (ev.hosts[h]) if (ev.hosts[h]) lam_model_mark(h);
-      return;
-    end
-    if (ev.kind == EV_UNMARK) begin
-      lam_model_unmark(int'(ev.hosts));
-      return;
-    end
 
     case (ev.rec.kind)
       TR_OP: begin
@@ -714,6 +705,7 @@ class lam_scoreboard;
           mem_err = ev.read.resp[1] ? 1 : ev.read.contained ? 2 : 0;
         end
         if (ev.job != null) mem_err = ev.job.final_resp[1];
+        model_marks_at(ev.cycle);
         lam_model_op(int'(ev.txn.host), ev.txn.req, int'(ev.rec.miss), mem_err, int'(ev.rec.grant), rsp);
         // A WRITE miss record carries the poison it sent to memory, which is
         // the request's own, and any other record the response's poison.
@@ -797,7 +789,6 @@ class lam_scoreboard;
     int unsigned host = ev.rec.host;
     logic [NUM_HOSTS-1:0] host_bit = NUM_HOSTS'(1) << host;
     bit decode = ev.txn.req.addr[ADDR_W-1:POOL_ADDR_W] != '0;
-    logic [NUM_HOSTS-1:0] later = '0;
     bit waited;
     bit free;
     bit flagged;
@@ -813,8 +804,12 @@ class lam_scoreboard;
       for (int i = flag_failures[slice].size() - 1; i >= 0; i--) begin
         lam_flag_failure_t failure = flag_failures[slice][i];
         if (!(failure.hosts & host_bit)) continue;
-        if (failure.cycle + FlagLead <= ev.cycle) lam_model_flag_set(slice, int'(host_bit));
-        else later = host_bit;
+        // A failure too late for this half stays for the host's next one,
+        // with its own B cycle. A half can be replayed after a failure
+        // whose B came after its record, while it waited behind a line
+        // held at a pair half.
+        if (failure.cycle + FlagLead > ev.cycle) continue;
+        lam_model_flag_set(slice, int'(host_bit));
         failure.hosts &= ~host_bit;
         if (failure.hosts == '0) flag_failures[slice].delete(i);
         else flag_failures[slice][i] = failure;
@@ -823,7 +818,6 @@ class lam_scoreboard;
     end
 
     done = lam_model_flush(int'(host), slice, ev.txn.req, int'(waited), int'(ev.txn.walk_flags[slice]), rsp);
-    if (!decode) lam_model_flag_set(slice, int'(later));
     half = decode ? ST_DECODE_ERR : (waited || flagged) ? ST_MEM_ERR : ST_OK;
 
     // The model keeps the joined flags only, so the second half's flags are
@@ -1916,15 +1910,29 @@ class lam_scoreboard;
     for (int i = 0; i < mark_events.size(); i++) begin
       if (mark_events[i].due > cycle) continue;
       if (mark_events[i].hosts != '0) begin
-        lam_event ev = new();
-        ev.kind = mark_events[i].kind;
-        ev.cycle = cycle;
-        ev.hosts = mark_events[i].hosts;
-        replay.push_back(ev);
+        if (mark_events[i].kind == EV_MARK) marks_due |= mark_events[i].hosts;
+        else marks_due &= ~mark_events[i].hosts;
+        mark_change_cycles.push_back(cycle);
+        mark_change_values.push_back(marks_due);
       end
       mark_events.delete(i);
       i--;
     end
+  endfunction
+
+  // A mark or clear that falls due in a cycle applies to the records of
+  // later cycles. Records are replayed out of cycle order while a line is
+  // held at a pair half, so each record gets the marks of its own cycle
+  // rather than those of its turn in the replay.
+  longint unsigned mark_change_cycles[$];
+  logic [NUM_HOSTS-1:0] mark_change_values[$];
+  logic [NUM_HOSTS-1:0] marks_due;
+
+  function void model_marks_at(longint unsigned at);
+    logic [NUM_HOSTS-1:0] value = '0;
+    foreach (mark_change_cycles[i]) if (mark_change_cycles[i] < at) value = mark_change_values[i];
+    lam_model_unmark(int'(NUM_HOSTS'('1)));
+    foreach (value[h]) if (value[h]) lam_model_mark(h);
   endfunction
 
   // Unanswered BIs, those withdrawn included, bound the host's mark.
@@ -2019,6 +2027,9 @@ class lam_scoreboard;
     holder_since.delete();
     held_before_mark.delete();
     mark_events.delete();
+    mark_change_cycles.delete();
+    mark_change_values.delete();
+    marks_due = '0;
     timeout_cycles.delete();
     timeout_values.delete();
     extent_update = 1'b0;
