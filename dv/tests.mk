@@ -118,6 +118,7 @@ DV_PAIR_TESTS := \
   target_hit_latency_pairs target_hot_line_pairs target_stream_pairs pair_flush_flags
 DV_TESTS += $(DV_PAIR_TESTS)
 DV_TESTS += pair_single_mix
+DV_TESTS += pair_single_mix_timeouts
 
 # With BUILD=all the default build runs every test but the early-answer
 # ones, and the random starts. The minimal build runs the tests that the

@@ -34,7 +34,8 @@
 //   sees two single requests to its two lines in an order their responses
 //   forbid passes it. The counters above check that for the watched blocks.
 // - A half with an intake error, and its partner, are replayed alone, so
-//   their place in the order is not checked.
+//   their place among the records of other pairs on their lines, which the
+//   specification leaves free, is not checked.
 // - Admission in one cycle and the admission bounds are not visible at the
 //   ports at all.
 class pair_single_mix_test extends lam_pair_random_base;
@@ -64,6 +65,7 @@ class pair_single_mix_test extends lam_pair_random_base;
   bit stepper_done;
   bit extents_done;
   bit stalls_done;
+  bit marks_done = 1'b1;
   int unsigned extent_writes;
   int unsigned stall_count;
   int unsigned access_retries;
@@ -363,6 +365,13 @@ class pair_single_mix_test extends lam_pair_random_base;
                     steps_before(b, probe.response_cycle, 1'b0, half)));
   endfunction
 
+  // One host answers late but inside the reset BI_TIMEOUT, so that the
+  // halves behind its BIs wait long with their partners parked.
+  virtual task automatic slow_host();
+    env.hosts[SlowHost].ack_delay_min = 100;
+    env.hosts[SlowHost].ack_delay_max = 600;
+  endtask
+
   virtual task run();
     bit go;
     int unsigned applied_pairs = 0;
@@ -383,10 +392,7 @@ class pair_single_mix_test extends lam_pair_random_base;
     if (back_invalidation) begin
       hosts_share();
       foreach (env.hosts[h]) env.hosts[h].evict_permille = 0;
-      // One host answers late but inside the reset BI_TIMEOUT, so that the
-      // halves behind its BIs wait long with their partners parked.
-      env.hosts[SlowHost].ack_delay_min = 100;
-      env.hosts[SlowHost].ack_delay_max = 600;
+      slow_host();
     end
     weight_other = 30;
     weight_error = 2;
@@ -408,7 +414,7 @@ class pair_single_mix_test extends lam_pair_random_base;
       check(traffic_answered(), "requests of the random traffic still unanswered");
     end
     traffic_done = 1'b1;
-    while (!(stepper_done && extents_done && stalls_done)) step();
+    while (!(stepper_done && extents_done && stalls_done && marks_done)) step();
     wait_quiet();
 
     foreach (pairs[i]) begin
@@ -419,7 +425,7 @@ class pair_single_mix_test extends lam_pair_random_base;
     foreach (singles[i]) check_read(singles[i]);
     foreach (watched[b])
       $display("pair_single_mix: block 0x%0h, %0d counter steps%s", watched[b], steps[b].size(),
-               stopped[b] ? ", stopped by poison" : "");
+               stopped[b] ? ", then stopped" : "");
     $display("pair_single_mix: %0d pairs (%0d applied, %0d retried) and %0d single requests in %0d cycles",
              pairs.size(), applied_pairs, retried_pairs, singles.size(), now() - first_cycle);
     $display("pair_single_mix: %0d extent writes, %0d stalls, %0d steps refused access", extent_writes, stall_count,
@@ -433,9 +439,42 @@ class pair_single_mix_test extends lam_pair_random_base;
   endtask
 endclass
 
+// The same with one host that never answers its BIs and a BI_TIMEOUT of 200
+// cycles, so that its BIs time out under halves and the host is marked
+// while pairs wait for it in both slices. Once BI_UNRESP shows the mark, the
+// host is reset and the mark cleared, so that it can be marked again.
+class pair_single_mix_timeouts_test extends pair_single_mix_test;
+  int unsigned marks_cleared;
+
+  virtual task automatic slow_host();
+    write_reg(REG_BI_TIMEOUT, APB_DATA_W'(200));
+    env.hosts[SlowHost].ack_never = 1'b1;
+    marks_done = 1'b0;
+    fork
+      clear_marks();
+    join_none
+  endtask
+
+  task automatic clear_marks();
+    while (!traffic_done) begin
+      logic [APB_DATA_W-1:0] unresp;
+      wait_cycles($urandom_range(200, 50));
+      read_reg(REG_BI_UNRESP, unresp);
+      if (!unresp[SlowHost]) continue;
+      env.hosts[SlowHost].host_reset();
+      write_reg(REG_BI_UNRESP, APB_DATA_W'(1) << SlowHost);
+      env.copies.forget(SlowHost);
+      marks_cleared++;
+    end
+    $display("pair_single_mix_timeouts: host %0d reset and its mark cleared %0d times", SlowHost, marks_cleared);
+    marks_done = 1'b1;
+  endtask
+endclass
+
 function automatic lam_test create_pair_mix_test(string name);
   case (name)
     "pair_single_mix": begin pair_single_mix_test t = new(); return t; end
+    "pair_single_mix_timeouts": begin pair_single_mix_timeouts_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
