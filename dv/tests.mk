@@ -119,6 +119,7 @@ DV_PAIR_TESTS := \
 DV_TESTS += $(DV_PAIR_TESTS)
 DV_TESTS += pair_single_mix
 DV_TESTS += pair_single_mix_timeouts
+DV_TESTS += bi_mark_meets_bi
 
 # With BUILD=all the default build runs every test but the early-answer
 # ones, and the random starts. The minimal build runs the tests that the

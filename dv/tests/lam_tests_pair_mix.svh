@@ -471,10 +471,60 @@ class pair_single_mix_timeouts_test extends pair_single_mix_test;
   endtask
 endclass
 
+// A host marked by a timeout in slice 1 while slice 0 asks for a BI to the
+// same host, swept over the cycles around the mark. The BI of slice 0 ends
+// with the mark and is never presented. Reduced from
+// pair_single_mix_timeouts at seed 19.
+class bi_mark_meets_bi_test extends lam_bi_test;
+  localparam int unsigned Timeout = 100;
+  localparam int unsigned MarkedHost = 6;
+  localparam int Sweep = 10;
+
+  virtual function bit needs_back_invalidation();
+    return 1'b1;
+  endfunction
+
+  virtual task run_without_option();
+    check_bi_ops_refused();
+  endtask
+
+  virtual task run();
+    begin_bi_test();
+    set_bi_timeout(Timeout);
+    env.hosts[MarkedHost].ack_never = 1'b1;
+    for (int offset = -Sweep; offset <= Sweep; offset++) begin
+      line_t timed_out = filter_line(1, 100 + offset + Sweep);
+      line_t dropped = filter_line(0, 200 + offset + Sweep);
+      lam_probe changes[2];
+      share(MarkedHost, timed_out, 1, "copy that times out");
+      share(MarkedHost, dropped, 1, "copy whose BI meets the mark");
+      wait_quiet();
+
+      // the mark comes about Timeout + 10 cycles after the first change's
+      // acceptance, and the second change's BI is asked for 5 cycles after
+      // its own
+      changes[0] = issue(2, write_req(timed_out, random_data()));
+      while (!changes[0].accepted) step();
+      changes[1] = issue_at(3, write_req(dropped, random_data()), changes[0].accept_cycle + Timeout + 5 + offset);
+      foreach (changes[i]) wait_done(changes[i], 4000);
+      foreach (changes[i]) expect_rsp(changes[i], ST_OK, 0, $sformatf("offset %0d", offset));
+      $display("bi_mark_meets_bi: offset %0d, changes accepted at %0d and %0d, BIs to host %0d %0d and %0d",
+               offset, changes[0].accept_cycle + cycle_offset, changes[1].accept_cycle + cycle_offset, MarkedHost,
+               bi_count(MarkedHost, timed_out), bi_count(MarkedHost, dropped));
+      wait_quiet();
+      expect_unresp(NUM_HOSTS'(1) << MarkedHost, $sformatf("offset %0d", offset));
+      env.hosts[MarkedHost].host_reset();
+      clear_unresp(NUM_HOSTS'(1) << MarkedHost);
+      wait_cycles(20);
+    end
+  endtask
+endclass
+
 function automatic lam_test create_pair_mix_test(string name);
   case (name)
     "pair_single_mix": begin pair_single_mix_test t = new(); return t; end
     "pair_single_mix_timeouts": begin pair_single_mix_timeouts_test t = new(); return t; end
+    "bi_mark_meets_bi": begin bi_mark_meets_bi_test t = new(); return t; end
     default: return null;
   endcase
 endfunction
