@@ -117,7 +117,7 @@ DV_PAIR_TESTS := \
   pair_q6_read_race pair_q7_late_probe \
   target_hit_latency_pairs target_hot_line_pairs target_stream_pairs pair_flush_flags
 DV_TESTS += $(DV_PAIR_TESTS)
-DV_TESTS += pair_hazard_stress pair_error_order pair_way_wait_free_set \
+DV_TESTS += pair_hazard_stress pair_error_order pair_way_wait_free_set
 DV_TESTS += pair_single_mix
 DV_TESTS += pair_single_mix_timeouts
 DV_TESTS += bi_mark_meets_bi
