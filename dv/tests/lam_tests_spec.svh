@@ -1339,7 +1339,7 @@ class apb_access_rules_test extends lam_spec_test;
     error = decode_error_req(0);
     void'(issue(1, error));
     wait_quiet();
-    id = 32'h4C41_4D11;
+    id = 32'h4C41_4D12;
     expect_access(1'b1, REG_ID, 32'h0, 4'hF, 1'b0, "write of ID", data);
     expect_access(1'b1, REG_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b0, "write of STATUS", data);
     expect_access(1'b1, REG_ERR_LOG + 4, 32'h7, 4'hF, 1'b0, "write of ERR_LOG HOST", data);
