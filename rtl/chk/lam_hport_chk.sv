@@ -407,8 +407,9 @@ module lam_hport_chk
     bi_take_offered_a :
     assert property (hport_slice_bi_ready[slice] |-> slice_hport_bi_valid[slice]);
 
+    // A mark in the next cycle drops the BI just taken, as it drops any BI presented.
     bi_take_loads_a :
-    assert property (hport_slice_bi_ready[slice] |=> bi_valid && bi == $past(slice_hport_bi[slice]));
+    assert property (hport_slice_bi_ready[slice] |=> csr_hport_unresp || (bi_valid && bi == $past(slice_hport_bi[slice])));
 
     // The other slice's head is taken next when both wait.
     bi_turns_a :
