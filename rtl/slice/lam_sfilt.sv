@@ -284,6 +284,11 @@ module lam_sfilt
   logic [WAYS-1:0] row_pinned;
   logic [WAYS-1:0] row_recalling;
   logic [WAYS-1:0][RECALL_IDX_W-1:0] row_slot;
+  word_t [WAYS-1:0] walk_word;
+  logic [WAYS-1:0] walk_valid;
+  logic [WAYS-1:0] walk_pinned;
+  logic [WAYS-1:0] walk_recalling;
+  logic row_released;
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
@@ -301,6 +306,23 @@ module lam_sfilt
       row_valid[way] = valid_q[row_set_q][way];
       row_pinned[way] = pinned_q[row_set_q][way];
       row_recalling[way] = recalling_q[row_set_q][way];
+
+      // The walk's view leaves out this cycle's release, whose path from the
+      // lock table's release queue through the buffer load missed the clock.
+      // A row that meets a release of a line of the extent in its set
+      // rewinds instead. Any other release changes no way that the walk
+      // would match or wait for, because the way it unpins holds its line.
+      walk_word[way] = row_word_stored[way];
+      walk_valid[way] = row_valid[way];
+      walk_pinned[way] = row_pinned[way];
+      walk_recalling[way] = row_recalling[way];
+      if (end_valid && (end_entry.set == row_set_q) && (end_entry.way == SFILT_WAY_W'(way))) begin
+        walk_word[way] = end_entry.end_word;
+        walk_valid[way] = !end_empty;
+        walk_pinned[way] = !end_entry.walk;
+        walk_recalling[way] = 1'b0;
+      end
+
       // This is release_keep on the row's own bits. release_keep selects
       // its bits by the release line, and that select was the longest path
       // into the reservation.
@@ -434,17 +456,19 @@ module lam_sfilt
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      walk_match[way] = row_valid[way] && !row_pinned[way] && !row_recalling[way]
-          && (row_word[way].tag[TAG_BITS-1-:EXTENT_W] == xtbl_sfilt_walk_extent)
-          && ((row_word[way].holders & xtbl_sfilt_walk_hosts) != '0);
-      walk_locked[way] = row_valid[way] && row_pinned[way] && !row_recalling[way]
-          && (row_word[way].tag[TAG_BITS-1-:EXTENT_W] == xtbl_sfilt_walk_extent);
+      walk_match[way] = walk_valid[way] && !walk_pinned[way] && !walk_recalling[way]
+          && (walk_word[way].tag[TAG_BITS-1-:EXTENT_W] == xtbl_sfilt_walk_extent)
+          && ((walk_word[way].holders & xtbl_sfilt_walk_hosts) != '0);
+      walk_locked[way] = walk_valid[way] && walk_pinned[way] && !walk_recalling[way]
+          && (walk_word[way].tag[TAG_BITS-1-:EXTENT_W] == xtbl_sfilt_walk_extent);
     end
   end
 
+  assign row_released = lock_sfilt_release_valid && (release_set == row_set_q)
+      && (release_tag[TAG_BITS-1-:EXTENT_W] == xtbl_sfilt_walk_extent);
   assign walk_way = first_way(walk_match);
-  assign buffer_load = row_walk_q && !buffer_valid_q && (walk_match != '0);
-  assign walk_rewind = row_walk_q && ((walk_match | walk_locked) != '0);
+  assign buffer_load = row_walk_q && !buffer_valid_q && !row_released && (walk_match != '0);
+  assign walk_rewind = row_walk_q && (row_released || ((walk_match | walk_locked) != '0));
   assign walk_rewind_set = ({1'b0, row_set_q} < walk_set_q) ? {1'b0, row_set_q} : walk_set_q;
 
   // WALK RECALL
@@ -695,7 +719,7 @@ module lam_sfilt
     if (buffer_load) begin
       buffer_set_q  <= row_set_q;
       buffer_way_q  <= walk_way;
-      buffer_word_q <= row_word[walk_way];
+      buffer_word_q <= walk_word[walk_way];
     end
     if (reserve_recall) begin
       slot_q[free_slot] <= '{
