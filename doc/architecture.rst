@@ -1225,6 +1225,14 @@ its set (a release, a recall end, a pin or a reservation there), and that
 set is then read again. The rule costs one compare of two set flops, which
 is off the row-view path.
 
+The walk examines a row without the lock table's release of that cycle,
+because the path from the release queue through the row view into the
+buffer was too long for the clock. A release changes only a pinned way,
+and a pinned way holds its entry's line, so only a release of a line of the
+extent can change what the walk finds. Such a release in the row's set
+sends the walk back to that set instead, and the read after it sees the
+release through the write queue.
+
 Reset and build option
 ~~~~~~~~~~~~~~~~~~~~~~
 

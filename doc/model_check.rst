@@ -1,8 +1,8 @@
 Protocol model check
 ====================
 
-We model-check the slice protocol in Murphi before the lock table and atomic
-cache RTL is written. There are four models in ``model/``. The message model covers
+We model-check the slice protocol in Murphi. Each model was written ahead of
+the RTL it describes. There are four models in ``model/``. The message model covers
 the lock table, line states, eviction, write slots, FLUSH and poison as atomic
 events. The pipeline model runs one slice cycle by cycle, from intake to D8, with
 the bypasses and the spacing rule the architecture states. The back-invalidation
@@ -429,7 +429,7 @@ to show why the rule is needed. No variant is part of the design.
 Back-invalidation model
 -----------------------
 
-The back-invalidation model (``model/lam_bi.m``) is written ahead of that
+The back-invalidation model (``model/lam_bi.m``) was written ahead of that
 feature's RTL. It works at message level in one slice, like the message
 model, and checks the host rules and the engine's side of the protocol
 together. An operation takes effect at its owner's turn, as one event.
@@ -680,7 +680,7 @@ the copy listed nowhere, and the makefile accepts both.
 Pair model
 ----------
 
-The pair model (``model/lam_pair.m``) is written ahead of the RTL of two-line
+The pair model (``model/lam_pair.m``) was written ahead of the RTL of two-line
 atomics. It works at message level across both slices. Two hosts send single
 requests and pairs to two blocks, and all four lines map to one cache set of one
 way in each slice. Blocks and slices are scalarsets.
