@@ -270,8 +270,11 @@ The figures come from one run of ``make mutants`` with ``MUTANT_JOBS=1``,
 which took 1478 s on a machine shared with other work, at load averages
 between 6 and 10 where we looked. The 17 unmutated tests took part of that
 time, and CI takes them from its own ``make test`` instead. The eight rows on
-the pair units took 73 s of it. The table holds two waived rows, the most it
-may hold, so a row drawn later must be killed or proved equivalent.
+the pair units took 73 s of it. The two-core ``.ci/run`` of release 1.2
+gave the same outcome for every row in 741 s on two jobs, with the
+filter's rows at their lines after the walk's row-view change. The table
+holds two waived rows, the most it may hold, so a row drawn later must be
+killed or proved equivalent.
 
 The rows on the snoop filter and the BI tracker ended as below. A kill by a
 checker means a concurrent assertion of the unit's bound checker failed in
