@@ -31,8 +31,9 @@ and 1,318 (``make coverage BUILD=all``).
 Figures
 -------
 
-We measured the builds below at SEED=1 on the revision that added the pair
-cover points. ``BUILD=all`` was not run on it.
+We measured the builds below at SEED=1, first on the revision that added the
+pair cover points and then on release 1.2. ``BUILD=all`` was not run on
+either.
 
 .. list-table::
    :header-rows: 1
@@ -44,6 +45,17 @@ cover points. ``BUILD=all`` was not run on it.
      - 99.3% of lines (3,524 of 3,548), 98.3% of branches (1,485 of
        1,511), 160 of 160 bins, 4 exclusions, 226 runs of which one known
        issue is left out of the counts
+   * - ``make coverage``, release 1.2 (in its two-core ``.ci/run``)
+     - 99.3% of lines (3,526 of 3,550), 98.3% of branches (1,487 of
+       1,513), 160 of 160 bins, 4 exclusions, 232 runs of which one known
+       issue is left out of the counts
+   * - ``make coverage BUILD=no_pair``, release 1.2
+     - 96.6% of lines (3,270 of 3,386), 96.4% of branches (1,378 of
+       1,430), 136 of 136 bins (the pair groups are not built), 4
+       exclusions, 232 runs of which one known issue is left out of the
+       counts. The run failed on that test before its line for this build
+       was added to the known-issue list, and the report was made again
+       from the same runs
 
 The units of the two-line operations and the cache, from the report of
 ``make coverage``:
