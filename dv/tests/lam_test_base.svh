@@ -21,6 +21,8 @@ class lam_test;
   endfunction
 
   virtual task run_without_option();
+    start();
+    check_bi_ops_refused();
   endtask
 
   // Without LAM_BI, READ_S and EVICT are request errors.

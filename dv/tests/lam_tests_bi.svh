@@ -248,11 +248,6 @@ class lam_bi_test extends lam_model_test;
     return 1'b1;
   endfunction
 
-  virtual task run_without_option();
-    start();
-    check_bi_ops_refused();
-  endtask
-
   // BI and BI_ACK cycles are taken in monitor cycles, as the probes are.
   task automatic begin_bi_test();
     begin_test();

@@ -57,22 +57,6 @@ class lam_pair_review_base extends lam_pair_flow_base;
     return pair_cas(ET_U64, block, CasElement, CasElement, values[0], values[1], values[0] + 1, values[1] + 1);
   endfunction
 
-  // BUILDS WITHOUT BACK-INVALIDATION
-  // A test that holds locks through copies needs LAM_BI. Without it only the
-  // refusal of READ_S and EVICT is checked.
-  virtual function bit holds_locks();
-    return 1'b0;
-  endfunction
-
-  virtual function bit needs_back_invalidation();
-    return holds_locks();
-  endfunction
-
-  virtual task run_without_option();
-    start();
-    check_bi_ops_refused();
-  endtask
-
   // HELD LOCKS
   // The holder keeps a copy of each cached line, and the changer's FETCH_ADD
   // on the line then waits at its turn for the holder's late BI_ACK, so the
@@ -144,7 +128,8 @@ endclass
 class pair_way_wait_test extends lam_pair_review_base;
   localparam int unsigned Blocks = 16;
 
-  virtual function bit holds_locks();
+  // Locks are held through copies, which need LAM_BI.
+  virtual function bit needs_back_invalidation();
     return 1'b1;
   endfunction
 
@@ -198,7 +183,8 @@ class pair_way_wait_two_blocks_test extends lam_pair_review_base;
   localparam int unsigned ShortHold = 30;
   localparam int unsigned AnswerLimit = 64 + 120;  // cycles after the second half's acceptance
 
-  virtual function bit holds_locks();
+  // Locks are held through copies, which need LAM_BI.
+  virtual function bit needs_back_invalidation();
     return 1'b1;
   endfunction
 
@@ -897,7 +883,8 @@ endclass
 // misses then wait for ways that only parked halves pin, raise set holds
 // after 64 cycles, and the parked halves withdraw.
 class lam_pair_hold_base extends lam_pair_review_base;
-  virtual function bit holds_locks();
+  // Locks are held through copies, which need LAM_BI.
+  virtual function bit needs_back_invalidation();
     return 1'b1;
   endfunction
 
