@@ -523,9 +523,10 @@ class flush_racing_eviction_test extends lam_model_test;
   endtask
 endclass
 
-// M4: a FLUSH writeback fails, and the line is evicted into a second write
-// slot before the reissue has answered. The reissue must go first, and the
-// eviction then leaves the line's value in memory without poison.
+// M4: a FLUSH writeback fails, and a miss in its set needs the line's way
+// while the reissue is in flight. The way is no victim until the reissue has
+// answered, and the eviction then leaves the line's value in memory without
+// poison.
 class flush_writeback_retry_eviction_test extends lam_model_test;
   virtual task run();
     begin_test();
@@ -568,10 +569,12 @@ class flush_writeback_retry_eviction_test extends lam_model_test;
         check(history.aw[2].cycle > history.b[1].cycle,
               $sformatf("line 0x%0h: eviction writeback sent before the reissue answered", line));
         if (history.record_cycle(TR_WRITEBACK, 1) != 0)
-          note("eviction record before reissue response", int'(history.b[1].cycle) - int'(history.record_cycle(TR_WRITEBACK, 1)));
+          note("reissue response before eviction record", int'(history.record_cycle(TR_WRITEBACK, 1)) - int'(history.b[1].cycle));
       end
     end
-    require_some("eviction record before reissue response", 1, 1000);
+    require_some("reissue response before eviction record", 1, 1000);
+    check(count_in("reissue response before eviction record", -1000, 0) == 0,
+          "eviction record of a line before the response of its reissue");
   endtask
 endclass
 

@@ -55,9 +55,8 @@ module lam_lcache_chk
   assert property (miss_tag_grant_valid |-> tag_miss_victim_valid && !pinned_q[victim_entry]
       && (state_q[victim_entry] inside {CS_INVALID, CS_CLEAN, CS_DIRTY, CS_ACCUM}));
 
-  clean_written_line_kept_a :
-  assert property (miss_tag_grant_valid |->
-      !(writing_q[victim_entry] && (state_q[victim_entry] == CS_CLEAN)));
+  written_line_kept_a :
+  assert property (miss_tag_grant_valid |-> !writing_q[victim_entry]);
 
   evict_dirty_only_a :
   assert property (miss_tag_grant_valid |->

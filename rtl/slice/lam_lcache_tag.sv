@@ -173,10 +173,10 @@ module lam_lcache_tag
     end
   end
 
-  // A Clean line is not dropped while a walk writeback of it is in flight,
-  // so that a failed attempt finds it cached. The attempt then makes it Dirty
-  // again, and its eviction writes it behind the reissue. The walk writeback
-  // is the only update that makes a line Clean.
+  // A line is not dropped while a walk writeback of it is in flight, so that
+  // a failed attempt finds its own line in the entry. The attempt makes the
+  // line Dirty again if it is still Clean. The walk writeback is the only
+  // update that makes a line Clean.
   logic [LINES-1:0] writing_q;
   logic [ENTRY_W-1:0] hold_entry;
   logic [ENTRY_W-1:0] redirty_entry;
@@ -193,8 +193,8 @@ module lam_lcache_tag
 
   // MISS LOOKUP AND VICTIM
   // Invalid ways go first, then the pseudo-LRU way among those that are
-  // neither pinned by a lock nor in a transient state. A Clean line being
-  // written by the flush walk is left out, and so is the entry that the walk
+  // neither pinned by a lock nor in a transient state. A line being written
+  // back by the flush walk is left out, and so is the entry that the walk
   // offers to the issue stage, because its slot changes the state without a
   // lock.
   logic [CACHE_WAYS-1:0] candidate;
@@ -211,7 +211,7 @@ module lam_lcache_tag
       entry = entry_of(miss_set, CACHE_WAY_W'(way));
       candidate[way] = !pinned_q[entry]
           && (state_q[entry] inside {CS_INVALID, CS_CLEAN, CS_DIRTY, CS_ACCUM})
-          && !(writing_q[entry] && (state_q[entry] == CS_CLEAN))
+          && !writing_q[entry]
           && !(flush_tag_hold_valid && (hold_entry == entry));
       invalid_way[way] = !pinned_q[entry] && (state_q[entry] == CS_INVALID);
       if (invalid_way[way]) begin
