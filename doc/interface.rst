@@ -374,11 +374,11 @@ extent is PA[40:28].
      - 6
      - Half of a pair that was not applied because of the other half
 
-The checks are made at intake in the order decode, request, access, and the
-first failing one gives the status. These three are the intake errors. A
-request with an intake error takes no lock, has no effect on the cache, memory,
-sticky flags or snoop filter, and its response has data, poison, match, grant
-and flags zero.
+The checks are made at intake, after the port's pair checks, in the order
+decode, request, access, and the first failing one gives the status. These
+three are the intake errors. A request with an intake error takes no lock,
+has no effect on the cache, memory, sticky flags or snoop filter, and its
+response has data, poison, match, grant and flags zero.
 ``ST_MEM_ERR`` is not an intake error. A request answered with it was ordered
 and executed like any other, and its response is given under Poison and
 errors. ``ST_RETRY`` and ``ST_NOT_APPLIED`` are returned only to halves of a
@@ -810,7 +810,7 @@ Ordering
        that, so a request of any host accepted after the posted op's response
        has been transferred sees it
    * - Accumulating line, then any request other than a FADD_P of its
-       format, or its eviction or walk writeback
+       format or an EVICT, or its eviction or walk writeback
      - A fold is made first (a ``TR_FOLD`` record, or the writeback record
        of a fold-and-writeback slot)
    * - WRITE miss, then a later request to the line
@@ -885,7 +885,8 @@ only on the earlier operation.
        (integer and FP), CAS, ADD_P, MIN_P, MAX_P
      - Can take effect one cycle later
    * - FETCH_FADD, FADD_P of any format, and the fold made ahead of a request
-     - Takes effect at least four cycles later
+     - Takes effect at least four cycles later. An EVICT is not held by
+       this spacing.
 
 A stream of FP adds to one line is therefore served at no more than one
 operation every four cycles, however many hosts send it. The spacing applies
@@ -1208,7 +1209,8 @@ Such a FLUSH accepted in cycle 0 while the block is idle has its
 ``TR_FLUSH`` records in cycle 14 and its response valid in cycle 16. At
 the port it still waits, like any FLUSH, until the host's earlier FLUSH has
 its response valid. A FLUSH that fails the pair checks is handled in the same
-way, with ``ST_REQUEST_ERR`` in both halves (see Two-line operations).
+way, with ``ST_REQUEST_ERR`` in both halves whatever its PA[51:41] (see
+Two-line operations).
 
 Back-invalidation
 -----------------
@@ -1327,8 +1329,10 @@ does a request with an intake error.
 
 A changing operation sends its BIs at its turn in the lock order, which is
 when its line is handed to it, and only then. The holders are the hosts that
-the filter records for the line, less the marked hosts. If there are none, the
-operation goes ahead in the same cycle and its timing is as without LAM_BI.
+the filter records for the line, less the hosts marked before the cycle in
+which the operation asks for its BIs (see Unresponsive hosts). If there are
+none, the operation goes ahead in the same cycle and its timing is as without
+LAM_BI.
 Otherwise the owner sends one BI to each holder and waits, and the requests
 behind it on the line wait too. Requests to other lines go on. Every BI of the
 operation has its BI_ACK transferred, or has timed out, before the
@@ -1490,8 +1494,9 @@ from cycle m + 1. While the host is marked:
   cycle m, and ``bi_valid`` stays low until the bit is cleared. This is the
   one exception to the rule that a presented payload is held until it is
   transferred. ``bi_ack_ready`` stays high.
-- Its bit is left out of the holders of every line, so no operation waits for
-  it.
+- From cycle m + 1 its bit is left out of the holders of every line, so no
+  operation waits for it. A change that asks for its BIs in cycle m or
+  earlier may still send it one, which ends with the mark.
 - Its READ_S reserve no way and are answered with grant 0. This holds for
   every READ_S whose ``TR_OP`` record is on the trace port in cycle m + 9 or
   later. A READ_S whose record is earlier may still be granted.
@@ -1644,11 +1649,11 @@ closes it. The port takes the two as a pair only if all of these hold:
 - Neither half has a request error of its own, that is a misaligned
   element or poison set on a fetching operation.
 
-If any of them fails, both messages get ``ST_REQUEST_ERR``. So does a
-message with ``pair`` set and PA[6] = 1 that does not close a pair. The
-message that closes a pair never opens another one, whatever its fields. No
-half has an element mask to check, because the operations with a two-line
-form ignore the mask or, for WRITE, take any mask.
+If any of them fails, both messages get ``ST_REQUEST_ERR``, whatever their
+PA[51:41]. So does a message with ``pair`` set and PA[6] = 1 that does not
+close a pair. The message that closes a pair never opens another one,
+whatever its fields. No half has an element mask to check, because the
+operations with a two-line form ignore the mask or, for WRITE, take any mask.
 
 The port decides as soon as the message after a first half is in its
 ingress register. Until then the first half is not granted, so a host that
@@ -1869,7 +1874,8 @@ A checker replays a pair as follows:
 - It replays each line in its slice's order and computes each half's vote
   from the value of its line at the half's ``TR_PROBE`` record. No record of
   another request's slot on the line lies between a half's ``TR_PROBE`` and
-  ``TR_OP`` records.
+  ``TR_OP`` records, other than a FLUSH walk's writeback of the line or the
+  record of a request with an intake error.
 - It holds the replay of each line at a half's ``TR_OP`` record until the
   other half's record has appeared, then expects ``applied`` 1 in both
   records if both votes are yes (for a READ pair, unless it has an intake
@@ -2146,7 +2152,9 @@ i    Counter              Counts
 15   ``writeback_err``    Writeback attempts with SLVERR or DECERR, first
                           attempts and reissues
 16   ``contained``        Entries into containment (0 or 1)
-17   ``bi_sent``          BIs of the slice presented at the host ports
+17   ``bi_sent``          BIs of the slice taken by the host ports, also
+                          one that its host's mark withdraws before it is
+                          valid
 18   ``bi_timeout``       Hosts marked by the slice's timeouts, one for
                           each host whose BI timed out
 19   ``bi_stray``         Stray BI_ACKs whose identifier names the slice
@@ -2226,7 +2234,7 @@ cycle. A timeout sets its host's BI_UNRESP bit one cycle earlier.
      - The choice of a victim, the raise of a hold
      - Third cycle after it
    * - ``bi_sent``
-     - The BI is first valid at its port
+     - The BI is first valid at its port, or would be but for its host's mark
      - Third cycle after it
    * - BI_UNRESP
      - The timeout (cycle q + T + 2 or later, see Timeouts)
@@ -2479,11 +2487,11 @@ Build options
        Registers)
    * - LAM_PAIR
      - Every message with ``pair`` set gets ``ST_REQUEST_ERR`` on its own,
-       and its response echoes ``pair`` and ``half``. The second half of a
-       pair then waits for the first half's response like any request with an
-       outstanding tag. ``applied`` and the trace's pair fields are 0, no
-       ``TR_PROBE`` record is emitted, and the pair counters are left out
-       (see Registers)
+       whatever its PA[51:41], and its response echoes ``pair`` and
+       ``half``. The second half of a pair then waits for the first half's
+       response like any request with an outstanding tag. ``applied`` and
+       the trace's pair fields are 0, no ``TR_PROBE`` record is emitted, and
+       the pair counters are left out (see Registers)
 
 The default build has all options on and the minimal build all off.
 The tested builds also turn each option off alone (the builds without LAM_BI
