@@ -50,7 +50,7 @@ coverage: coverage-check
 	@rm -f $(COV_OUT)/*/*.result $(COV_OUT)/*/*.dat
 	@begin=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j$(COV_JOBS) coverage-runs SEED=$(SEED) || true; \
-	python3 dv/coverage_report.py --out $(COV_OUT) --exclusions $(COV_EXCLUSIONS) --known $(DV_KNOWN) \
+	python3 -B dv/coverage_report.py --out $(COV_OUT) --exclusions $(COV_EXCLUSIONS) --known $(DV_KNOWN) --seed $(SEED) \
 	  --points $(COV_POINTS) --builds "$(COV_BUILDS)" --merge $(COV_MERGE) --seconds $$(($$(date +%s) - begin)) $(COV_RUNS)
 
 coverage-check:

@@ -6,6 +6,8 @@ import subprocess
 import sys
 from collections import defaultdict
 
+import known_issues
+
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 
@@ -26,24 +28,18 @@ class ReportError(Exception):
     pass
 
 
-def read_known(path):
-    known = set()
-    with open(path) as handle:
-        for line in handle:
-            words = line.split()
-            if words and not words[0].startswith("#") and words[0].startswith("coverage/"):
-                known.add(words[0][len("coverage/") :])
-    return known
-
-
 # Returns the problems, the runs that passed and notes on listed runs. A
-# failed run that the known-issues list names is left out of the counts.
-def read_results(result_files, known):
+# failed run that matches an entry of the known-issue list, as
+# coverage/<test> with its build, seed and message, is left out of the counts.
+def read_results(result_files, known, seed):
     failed = []
     passed = []
     notes = []
     for path in result_files:
-        run = os.path.relpath(path[: -len(".result")], "build/coverage")
+        build = os.path.basename(os.path.dirname(path))
+        test = os.path.basename(path)[: -len(".result")]
+        run = f"{build}/{test}"
+        listed = known_issues.match(known, f"coverage/{test}", build, seed, path[: -len(".result")] + ".log")
         try:
             with open(path) as handle:
                 words = handle.read().split()
@@ -54,9 +50,9 @@ def read_results(result_files, known):
             failed.append(f"{run}: unreadable result file {path}")
         elif words[0] == "PASS":
             passed.append(path)
-            if run in known:
+            if listed:
                 notes.append(f"{run}: listed as a known issue, now passes")
-        elif run in known:
+        elif listed == "known":
             notes.append(f"{run}: failed, a known issue, left out of the counts")
         else:
             failed.append(f"{run}: failed, see {path[: -len('.result')]}.log")
@@ -251,6 +247,7 @@ def main():
     parser.add_argument("--merge", default="verilator_coverage")
     parser.add_argument("--seconds", type=int, default=0)
     parser.add_argument("--known", required=True)
+    parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--points", required=True)
     parser.add_argument("--builds", required=True)
     parser.add_argument("results", nargs="+")
@@ -260,7 +257,7 @@ def main():
     problems = []
     notes = []
     try:
-        problems, passed, notes = read_results(args.results, read_known(args.known))
+        problems, passed, notes = read_results(args.results, known_issues.read(args.known), args.seed)
         exclusions = read_exclusions(args.exclusions)
         if problems:
             raise ReportError("runs did not pass, so the counts are incomplete")
@@ -270,7 +267,7 @@ def main():
         group_problems, group_notes = check_groups(
             declared_groups(args.points), {group for group, _ in groups}, args.builds.split()
         )
-    except (OSError, ReportError, ValueError) as error:
+    except (OSError, ReportError, ValueError, known_issues.EntryError) as error:
         for problem in problems:
             print(f"coverage: {problem}", file=sys.stderr)
         print(f"coverage: {error}", file=sys.stderr)

@@ -175,24 +175,23 @@ DV_UNIT_RESULTS = $(if $(filter default,$(DV_BUILDS)),$(patsubst %,$(DV_OUT)/def
 
 dv-test: sim-check
 	@$(if $(DV_UNLISTED),echo "test: dv/tests.mk lists no tests for $(DV_UNLISTED)" >&2; exit 1)
+	@python3 dv/known_issues.py $(DV_KNOWN)
 	@rm -f $(foreach b,$(DV_BUILDS),$(DV_OUT)/$(b)/*.result)
 	@$(MAKE) --no-print-directory -k -j$(DV_JOBS) dv-runs BUILD=$(BUILD) SEED=$(SEED) FULL=$(FULL) || true
-	@known=$$(grep -v '^#' $(DV_KNOWN) 2>/dev/null | awk 'NF {print $$1}'); \
-	passed=0; failed=0; unlisted=0; \
+	@passed=0; failed=0; unlisted=0; \
 	for result in $(DV_RUNS); do \
 	  build=$$(basename $$(dirname $$result)); \
 	  name=$$(basename $$result .result); \
-	  test=$${name%.random_start}; \
 	  status=$$(cut -d' ' -f1 $$result 2>/dev/null || echo MISSING); \
 	  seconds=$$(cut -s -d' ' -f2 $$result 2>/dev/null); \
-	  listed=no; for k in $$known; do [ "$$k" = "$$test" ] || [ "$$k" = "$$name" ] && listed=yes; done; \
+	  listed=$$(python3 dv/known_issues.py $(DV_KNOWN) $$name $$build $(SEED) $(DV_OUT)/$$build/$$name.log) || exit 1; \
 	  if [ "$$status" = PASS ]; then \
 	    passed=$$((passed + 1)); \
-	    note=""; [ $$listed = yes ] && note=" (listed as a known issue, now passes)"; \
+	    note=""; [ $$listed != none ] && note=" (listed as a known issue, now passes)"; \
 	    echo "PASS $$build $$name seed $(SEED)$${seconds:+ $${seconds}s}$$note"; \
 	  else \
 	    failed=$$((failed + 1)); \
-	    if [ $$listed = yes ]; then \
+	    if [ $$listed = known ]; then \
 	      echo "FAIL $$build $$name seed $(SEED)$${seconds:+ $${seconds}s} (known issue)"; \
 	    else \
 	      unlisted=$$((unlisted + 1)); \
