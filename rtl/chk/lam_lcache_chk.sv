@@ -58,6 +58,15 @@ module lam_lcache_chk
   written_line_kept_a :
   assert property (miss_tag_grant_valid |-> !writing_q[victim_entry]);
 
+  written_line_not_retagged_a :
+  assert property (issue_tag_update_valid && issue_tag_update.retag |-> !writing_q[update_entry]);
+
+  for (genvar entry = 0; entry < LINES; entry++) begin : gen_written
+    written_line_cached_a :
+    assert property (writing_q[entry] |->
+        (state_q[entry] inside {CS_CLEAN, CS_DIRTY, CS_ACCUM, CS_FOLDING}));
+  end
+
   evict_dirty_only_a :
   assert property (miss_tag_grant_valid |->
       miss_tag_grant_evict == (tag_miss_victim_state inside {CS_DIRTY, CS_ACCUM}));

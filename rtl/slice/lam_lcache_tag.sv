@@ -173,8 +173,8 @@ module lam_lcache_tag
     end
   end
 
-  // A line is not dropped while a walk writeback of it is in flight, so that
-  // a failed attempt finds its own line in the entry. The attempt makes the
+  // A line is no victim while a walk writeback of it is in flight, so that a
+  // failed attempt finds its own line in the entry. The attempt makes the
   // line Dirty again if it is still Clean. The walk writeback is the only
   // update that makes a line Clean.
   logic [LINES-1:0] writing_q;
@@ -253,8 +253,8 @@ module lam_lcache_tag
 
   // POSTING HOSTS
   // A writeback takes the hosts of its line as its slot issues, and the
-  // entry starts again from none. The line may be replaced before the write
-  // response returns.
+  // entry starts again from none. An evicted line may be replaced before its
+  // write response returns.
   logic [ENTRY_W-1:0] hosts_entry;
   logic [ENTRY_W-1:0] walk_hosts_entry;
 
@@ -273,9 +273,9 @@ module lam_lcache_tag
   // The writers touch disjoint entries: issue updates entries that are
   // pinned or transient, or the one the walk offers, the victim is none of
   // these, intake pins an unpinned stable entry, and the miss stage holds
-  // off while intake 3 looks up a line of its set. A redirty touches a
-  // Clean line that is being written and so is no victim, and it gives way
-  // to an issue update.
+  // off while intake 3 looks up a line of its set. A redirty touches a line
+  // that is being written back, which is no victim, and it gives way to an
+  // issue update.
   logic [ENTRY_W-1:0] update_entry;
   logic [ENTRY_W-1:0] pin_entry;
   logic [ENTRY_W-1:0] unpin_entry;
