@@ -387,8 +387,8 @@ with its byte mask as WSTRB, and a READ miss returns memory data through its
 return slot.
 
 A victim is chosen by pseudo-LRU among the ways of the set that are neither
-pinned nor in a transient state (Filling, Folding, Evicting). When no way
-qualifies, the miss waits and tries again. Pinned lines can stay locked for
+pinned, nor in a transient state (Filling, Folding, Evicting), nor being
+written back by a FLUSH walk. When no way qualifies, the miss waits and tries again. Pinned lines can stay locked for
 good under steady traffic, so a miss that has waited 64 cycles raises the
 hold bit of its cache set. lam_sarb then grants no request whose line maps to
 that set, the queues of the pinned lines drain, and the hold drops once the
@@ -762,9 +762,9 @@ FLUSH or makes a line dirty again.
 The flags are the OR of the ``TR_WRITEBACK`` records of the walk.
 
 The failure flag covers a writeback that failed before the FLUSH began to
-wait for it. By then the entry may hold another line, so the cache cannot
-tell whose reductions the failed write carried. The record travels with the
-write instead:
+wait for it. By then an evicted line's entry may hold another line, so the
+cache cannot tell whose reductions the failed write carried. The record
+travels with the write instead:
 
 - Each tag entry keeps an 8-bit set of posting hosts. D0 adds the host of
   each posted op that issues on the entry (its own slot or the fill slot of
@@ -784,11 +784,12 @@ outside its range. The error log has the address. The set is updated at D0
 because the D0 order of a posted op and a writeback on one entry is the
 order in which the op reaches the written data.
 
-A Clean line is never dropped as a victim while a walk writeback of it is in
-flight, so a failed attempt always finds it cached. The failed attempt makes
-it Dirty again, and from then on it can be evicted. Its eviction writeback is
-held in lam_mreq behind the reissue, so memory ends with the cached value
-without poison. Requests of the host after the FLUSH are not held.
+A line is never chosen as a victim while a walk writeback of it is in
+flight, first write or reissue, so a failed attempt always finds its own line
+in the entry. The failed attempt makes the line Dirty again if it is still
+Clean. The line can be evicted once the reissue has its response, and memory
+then ends with the cached value without poison. Requests of the host after
+the FLUSH are not held.
 
 Errors
 ------

@@ -1171,8 +1171,9 @@ FLUSH that waited for the write reports it too. A half with the
 decode error neither reports nor clears the flag, and reset clears every
 flag.
 
-When a FLUSH writeback fails, its line is still cached, because a Clean line
-being written back is never chosen as a victim. If the line is still Clean,
+When a FLUSH writeback fails, its line is still cached, because a line is
+never chosen as a victim while a walk writeback of it, first write or
+reissue, is in flight. If the line is still Clean,
 it becomes Dirty again with its poison bit unchanged, because it is the only
 good copy. No trace record shows this. It is written back again by its
 eviction or by a later FLUSH. Memory meanwhile holds the line poisoned by the

@@ -125,6 +125,9 @@ The model leaves out these parts, for the reasons given:
 * Forwarding. A slot reads the line data at D7 in issue order, which stands for
   correct forwarding. The pipeline model checks forwarding.
 * Reductions of more than one format. FLUSH ranges are always the whole slice.
+* The victim rule for lines with a FLUSH walk writeback in flight. The model
+  may choose such a line, so it reaches more orders than the design (case M4
+  among them), and it does not check the wait that the rule adds.
 * Starvation under the set hold. A bounded run always ends, so we check only that
   the hold adds no deadlock. With one set, the hold stalls all intake.
 * ECC, host-poisoned WRITEs and byte granularity. A partial write is checked to
