@@ -60,6 +60,8 @@ DV_TESTS := \
   apb_during_clear \
   fp_minmax_stored_operand \
   flush_writeback_redirty \
+  flush_writeback_victim \
+  flush_writeback_redirty_other \
   flush_after_failed_eviction \
   eviction_counter \
   fflags_race \

@@ -42,6 +42,7 @@ class lam_axi_mem;
   int unsigned latency_max = 50;
   int unsigned write_extra_latency;  // added to every write response
   int unsigned write_extra_lines[line_t];  // added to the write responses of a line
+  int unsigned write_extra_next[line_t];  // added to the next write response of a line only
 
   // Early answers replace the range above while set, as a controller that
   // answers from its own queues would. A share of them come in the cycle
@@ -249,6 +250,10 @@ class lam_axi_mem;
       write.asked = cycle;
       write.due = draw_due(cycle) + write_extra_latency;
       if (write_extra_lines.exists(write.line)) write.due += write_extra_lines[write.line];
+      if (write_extra_next.exists(write.line)) begin
+        write.due += write_extra_next[write.line];
+        write_extra_next.delete(write.line);
+      end
       writes[s].push_back(write);
     end
 

@@ -750,6 +750,191 @@ class flush_writeback_redirty_test extends lam_spec_test;
   endtask
 endclass
 
+// Nine lines of one set: L0 to L7 fill ways 0 to 7, a FLUSH of L0 has its
+// walk writeback held in memory, and a FETCH_ADD hit makes L0 Dirty behind
+// it. READs of L1 to L7 leave the tree on way 0, and a FETCH_ADD miss to L8
+// then needs a victim while the walk writeback of L0 is in flight.
+class lam_walk_victim_test extends lam_spec_test;
+  localparam int unsigned HeldWrite = 400;  // extra cycles on the walk writeback's response
+  localparam int unsigned Spacing = 20;
+
+  lam_probe flush;
+  lam_probe hit;
+  lam_probe miss;
+
+  task automatic issue_when(int unsigned host, lam_host_req_t req, longint unsigned cycle, output lam_probe probe);
+    while (now() + 1 < cycle) step();
+    probe = issue(host, req);
+  endtask
+
+  task automatic wait_record(line_t line, lam_trace_kind_e kind, int unsigned limit = 3000);
+    int unsigned waited = 0;
+    while (monitor.line(line).record_cycle(kind) == 0) begin
+      if (waited++ == limit) begin
+        check(1'b0, $sformatf("line 0x%0h: no %s record after %0d cycles", line, kind.name(), limit));
+        return;
+      end
+      step();
+    end
+  endtask
+
+  // cycle of the write response that ends the line's first walk writeback
+  function longint unsigned walk_end(line_t line, bit reissued);
+    return event_cycle(line, "b", reissued);
+  endfunction
+
+  // eviction records of a line, as cycles
+  function void evictions(line_t line, ref longint unsigned cycles[$]);
+    lam_line_history history = monitor.line(line);
+    cycles.delete();
+    foreach (history.records[i])
+      if (history.records[i].kind == TR_WRITEBACK && history.records[i].op == lam_op_e'(0))  // op 0 marks an eviction
+        cycles.push_back(history.record_cycles[i]);
+  endfunction
+
+  task automatic evict_during_walk(int unsigned slice, int unsigned gap, bit fail_first, ref line_t lines[$]);
+    int unsigned set;
+    longint unsigned record;
+    lam_probe probe;
+
+    take_set(slice, set);
+    lines.delete();
+    for (int i = 0; i <= CACHE_WAYS; i++) lines.push_back(fresh_line(slice, set));
+
+    // ways 0 to 7 in order
+    for (int i = 0; i < CACHE_WAYS; i++) begin
+      probe = issue(0, fetch_add_req(lines[i], 0, i + 1, ET_U64));
+      wait_done(probe);
+    end
+
+    // walk writeback of L0 held, L0 changed behind it
+    env.mem.write_extra_next[lines[0]] = HeldWrite;
+    if (fail_first) env.mem.write_err_lines[lines[0]] = 1;
+    flush = issue(3, flush_of(lines[0]));
+    wait_record(lines[0], TR_WRITEBACK);
+    record = monitor.line(lines[0]).record_cycle(TR_WRITEBACK);
+    issue_when(1, fetch_add_req(lines[0], 1, 5, ET_U64), record + gap, hit);
+
+    // tree back on way 0, then the miss
+    for (int i = 1; i < CACHE_WAYS; i++) issue_when(2, read_req(lines[i]), record + gap + Spacing * i, probe);
+    issue_when(4, fetch_add_req(lines[CACHE_WAYS], 0, 9, ET_U64), record + gap + Spacing * CACHE_WAYS, miss);
+    wait_done(hit);
+    wait_done(miss);
+    check(hit.traced && !hit.rec.miss, $sformatf("line 0x%0h: FETCH_ADD after the walk writeback record missed",
+                                                 lines[0]));
+    if (hit.traced) note("change accepted after walk record", int'(hit.accept_cycle - record));
+  endtask
+
+  // The miss takes way 1, which the tree gives once way 0 is no candidate,
+  // or it waits and takes way 0 after the walk writeback has its response.
+  function void expect_victim(ref line_t lines[$], input bit reissued);
+    longint unsigned ended = walk_end(lines[0], reissued);
+    longint unsigned cycles[$];
+    line_t taken;
+    longint unsigned first = 0;
+
+    evictions(lines[0], cycles);
+    foreach (cycles[i])
+      check(ended != 0 && cycles[i] > ended,
+            $sformatf("line 0x%0h: eviction record at %0d, its walk writeback answered at %0d", lines[0], cycles[i],
+                      ended));
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      evictions(lines[w], cycles);
+      foreach (cycles[i]) begin
+        if (cycles[i] < miss.accept_cycle || (first != 0 && cycles[i] >= first)) continue;
+        first = cycles[i];
+        taken = lines[w];
+      end
+    end
+    check(first != 0 && (taken == lines[1] || (taken == lines[0] && first > ended)),
+          $sformatf("line 0x%0h: miss in the set evicted line 0x%0h at %0d, line 0x%0h or line 0x%0h after %0d expected",
+                    lines[CACHE_WAYS], taken, first, lines[1], lines[0], ended));
+    if (ended != 0 && miss.accepted) note("miss accepted before walk response", int'(ended - miss.accept_cycle));
+  endfunction
+endclass
+
+// A miss needs a victim in a set whose LRU way holds a Dirty line with a
+// FLUSH walk writeback in flight. That way is no candidate until the walk
+// writeback has its response.
+class flush_writeback_victim_test extends lam_walk_victim_test;
+  virtual task run();
+    line_t lines[$];
+    begin_spec();
+    env.mem.set_answer_cycles(6, 6);
+    for (int variant = 0; variant < 4; variant++) begin
+      evict_during_walk(variant % 2, variant < 2 ? 2 : 5, 1'b0, lines);
+      wait_quiet();
+      expect_rsp(flush, ST_OK, 0, "FLUSH of L0");
+      expect_rsp(miss, ST_OK, 0, "miss to L8");
+      expect_victim(lines, 1'b0);
+    end
+    require_some("change accepted after walk record", 2, 5, 4);
+    require_some("miss accepted before walk response", 1, HeldWrite, 4);
+  endtask
+endclass
+
+// As flush_writeback_victim, with the first attempt of L0's walk writeback
+// answered SLVERR after a FLUSH of L8 has written L8 back. The failure makes
+// L0 Dirty and leaves L8 Clean, so a later FLUSH of L8 writes nothing and a
+// READ of L0 hits.
+class flush_writeback_redirty_other_test extends lam_walk_victim_test;
+  localparam int unsigned OtherFlush = 60;  // from the miss to the FLUSH of L8
+
+  virtual task run();
+    line_t lines[$];
+    begin_spec();
+    env.mem.set_answer_cycles(6, 6);
+    for (int variant = 0; variant < 4; variant++) begin
+      line_t other;
+      lam_probe other_flush;
+      lam_probe again;
+      lam_probe reader;
+      lam_probe last;
+      int unsigned writes;
+      int unsigned records;
+
+      evict_during_walk(variant % 2, variant < 2 ? 2 : 5, 1'b1, lines);
+      other = lines[CACHE_WAYS];
+      issue_when(5, flush_of(other), miss.accept_cycle + OtherFlush, other_flush);
+      wait_count(lines[0], "b", 1);
+      if (count_of(other, "b") > 0)
+        note("other walk response before failure", int'(event_cycle(lines[0], "b", 0) - event_cycle(other, "b",
+                                                                                                   count_of(other, "b") - 1)));
+      wait_quiet();
+      env.mem.write_err_lines.delete(lines[0]);
+      expect_rsp(flush, ST_MEM_ERR, 0, "FLUSH of L0, first attempt failed");
+      expect_rsp(miss, ST_OK, 0, "miss to L8");
+      expect_victim(lines, 1'b1);
+
+      // L8 stays Clean
+      writes = count_of(other, "aw");
+      records = records_of(other, TR_WRITEBACK);
+      again = issue(6, flush_of(other));
+      wait_quiet();
+      expect_rsp(again, ST_OK, 0, "second FLUSH of L8");
+      check(count_of(other, "aw") == writes && records_of(other, TR_WRITEBACK) == records,
+            $sformatf("line 0x%0h: %0d writes by a FLUSH of the Clean line", other, count_of(other, "aw") - writes));
+
+      // L0 still cached and Dirty
+      reader = issue(7, read_req(lines[0]));
+      wait_quiet();
+      expect_rsp(reader, ST_OK, 0, "READ of L0");
+      check(reader.traced && !reader.rec.miss,
+            $sformatf("line 0x%0h: READ after its failed walk writeback missed", lines[0]));
+      writes = count_of(lines[0], "w");
+      last = issue(3, flush_of(lines[0]));
+      wait_quiet();
+      expect_rsp(last, ST_OK, 0, "FLUSH of L0 after the failure");
+      check(count_of(lines[0], "w") == writes + 1 && monitor.line(lines[0]).w[writes].user == 1'b0,
+            $sformatf("line 0x%0h: FLUSH after the failure sent %0d writes, one with WUSER 0 expected", lines[0],
+                      count_of(lines[0], "w") - writes));
+    end
+    require_some("change accepted after walk record", 2, 5, 4);
+    require_some("miss accepted before walk response", 1, HeldWrite, 4);
+    require_some("other walk response before failure", 1, HeldWrite, 4);
+  endtask
+endclass
+
 // An eviction writeback fails once before a FLUSH is accepted, and its
 // reissue is still in flight when the FLUSH walk ends. The FLUSH waits for
 // the reissue's response and answers ST_OK. The failure was answered before
@@ -1864,6 +2049,8 @@ function automatic lam_test create_spec_test(string name);
     "apb_during_clear": begin apb_during_clear_test t = new(); return t; end
     "fp_minmax_stored_operand": begin fp_minmax_stored_operand_test t = new(); return t; end
     "flush_writeback_redirty": begin flush_writeback_redirty_test t = new(); return t; end
+    "flush_writeback_victim": begin flush_writeback_victim_test t = new(); return t; end
+    "flush_writeback_redirty_other": begin flush_writeback_redirty_other_test t = new(); return t; end
     "flush_after_failed_eviction": begin flush_after_failed_eviction_test t = new(); return t; end
     "eviction_counter": begin eviction_counter_test t = new(); return t; end
     "fflags_race": begin fflags_race_test t = new(); return t; end
