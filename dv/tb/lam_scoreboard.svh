@@ -58,6 +58,7 @@ class lam_write_job;
   logic [DATA_W-1:0] image_data;  // memory line after the last attempt
   bit image_poison;
   bit done;
+  bit walk;  // a FLUSH walk writeback
 endclass
 
 typedef struct {
@@ -194,6 +195,12 @@ class lam_scoreboard;
   bit contained[NUM_SLICES];
   longint unsigned failed_writebacks[NUM_SLICES][$];  // cycles of failed writeback attempts
   lam_flag_failure_t flag_failures[NUM_SLICES][$];
+  lam_write_job walk_written[line_t];  // last walk writeback, while nothing may have changed the line since
+  longint unsigned walk_failed_at[line_t];  // write response of the line's last failed walk attempt
+  // A failure answered less than WalkFailLead cycles before a walk
+  // writeback record may take effect after that slot issued, so the record
+  // is then no proof that the line is Clean.
+  localparam int unsigned WalkFailLead = 20;
 
   // REPLAY THROUGH THE REFERENCE MODEL, IN TRACE ORDER
   lam_event replay[$];
@@ -402,11 +409,12 @@ class lam_scoreboard;
     return null;
   endfunction
 
-  function lam_write_job add_write_job(int slice, lam_trace_kind_e kind, line_t line);
+  function lam_write_job add_write_job(int slice, lam_trace_kind_e kind, line_t line, bit walk = 1'b0);
     lam_write_job job = new();
     job.kind = kind;
     job.slice = slice;
     job.line = line;
+    job.walk = walk;
     job.record_cycle = cycle;
     write_jobs[line].push_back(job);
     match_writes(line);
@@ -436,6 +444,7 @@ class lam_scoreboard;
       fail($sformatf("trace %0d: %s %s record of line 0x%0h with grant 1", slice, rec.kind.name(), rec.op.name(),
                      rec.line));
     pair_fields(slice, rec);
+    if (may_dirty(rec)) walk_written.delete(rec.line);
 
     case (rec.kind)
       TR_OP: begin
@@ -495,7 +504,11 @@ class lam_scoreboard;
       end
       TR_WRITEBACK: begin
         if (!rec.miss) fail($sformatf("trace %0d: TR_WRITEBACK of line 0x%0h with miss 0", slice, rec.line));
-        ev.job = add_write_job(slice, TR_WRITEBACK, rec.line);
+        walk_rules(slice, rec);
+        ev.job = add_write_job(slice, TR_WRITEBACK, rec.line, rec.op == OP_FLUSH);
+        walk_written.delete(rec.line);
+        if (ev.job.walk && !(walk_failed_at.exists(rec.line) && walk_failed_at[rec.line] + WalkFailLead > cycle))
+          walk_written[rec.line] = ev.job;
         // A walk writeback can be replayed ahead of an earlier TR_FLUSH of
         // its host that waits behind a held pair line, so its flags and a
         // failure are kept with its own FLUSH, found here by host and tag.
@@ -524,6 +537,38 @@ class lam_scoreboard;
       end
     endcase
     route(ev);
+  endfunction
+
+  // WALK WRITEBACKS
+  // A way whose line has a walk writeback in flight, on its first attempt
+  // or its reissue, is no victim, so no eviction record of the line comes
+  // before that writeback's last write response. A walk writes back only a
+  // line that may have become Dirty since its last walk writeback, and a
+  // failed attempt of any walk writeback of the line makes it Dirty again.
+  function void walk_rules(int slice, lam_trace_t rec);
+    if (rec.op != OP_FLUSH) begin
+      if (!write_jobs.exists(rec.line)) return;
+      foreach (write_jobs[rec.line][i]) begin
+        if (write_jobs[rec.line][i].walk)
+          fail($sformatf("trace %0d: eviction of line 0x%0h while its walk writeback recorded at %0d is in flight",
+                         slice, rec.line, write_jobs[rec.line][i].record_cycle));
+      end
+      return;
+    end
+    if (walk_written.exists(rec.line))
+      fail($sformatf("trace %0d: walk writeback of line 0x%0h, which nothing changed since its walk writeback at %0d",
+                     slice, rec.line, walk_written[rec.line].record_cycle));
+  endfunction
+
+  // A record after which the line may be Dirty or gone: a changing op, a
+  // fill, a fold or probe, an EVICT, and a record with poison, which a
+  // double-bit ECC error found by the slot gives.
+  function bit may_dirty(lam_trace_t rec);
+    case (rec.kind)
+      TR_OP: return !status_is_error(rec.status) && (rec.miss || rec.poison || !(rec.op inside {OP_READ, OP_READ_S}));
+      TR_FOLD, TR_PROBE, TR_POISON_WB: return 1'b1;
+      default: return 1'b0;
+    endcase
   endfunction
 
   function void check_fields(int slice, lam_trace_t rec, lam_txn txn);
@@ -631,6 +676,10 @@ class lam_scoreboard;
         failed_writebacks[job.slice].push_back(write.cycle);
       end
       if (job.kind == TR_OP && write.resp[1]) write_miss_errors[job.slice]++;
+      if (job.walk && write.resp[1]) begin
+        walk_failed_at[line] = write.cycle;
+        walk_written.delete(line);
+      end
       if (job.kind != TR_OP && job.attempts == 1 && write.resp[1]) continue;
       if (job.kind != TR_OP && job.attempts == 2 && write.resp[1]) contained[job.slice] = 1'b1;
       job.done = 1'b1;
@@ -2134,6 +2183,8 @@ class lam_scoreboard;
     reads.delete();
     write_jobs.delete();
     write_results.delete();
+    walk_written.delete();
+    walk_failed_at.delete();
     replay.delete();
     pair_reset();
     foreach (contained[s]) begin
