@@ -199,7 +199,9 @@ class lam_scoreboard;
   longint unsigned walk_failed_at[line_t];  // write response of the line's last failed walk attempt
   // A failure answered less than WalkFailLead cycles before a walk
   // writeback record may take effect after that slot issued, so the record
-  // is then no proof that the line is Clean.
+  // is then no proof that the line is Clean. Nor is a walk writeback with
+  // WUSER 1 in a build with ECC, whose slot may have found a double-bit
+  // error that leaves the line Dirty.
   localparam int unsigned WalkFailLead = 20;
 
   // REPLAY THROUGH THE REFERENCE MODEL, IN TRACE ORDER
@@ -507,7 +509,8 @@ class lam_scoreboard;
         walk_rules(slice, rec);
         ev.job = add_write_job(slice, TR_WRITEBACK, rec.line, rec.op == OP_FLUSH);
         walk_written.delete(rec.line);
-        if (ev.job.walk && !(walk_failed_at.exists(rec.line) && walk_failed_at[rec.line] + WalkFailLead > cycle))
+        if (ev.job.walk && !(ecc && rec.poison)
+            && !(walk_failed_at.exists(rec.line) && walk_failed_at[rec.line] + WalkFailLead > cycle))
           walk_written[rec.line] = ev.job;
         // A walk writeback can be replayed ahead of an earlier TR_FLUSH of
         // its host that waits behind a held pair line, so its flags and a
