@@ -388,8 +388,8 @@ return slot.
 
 A victim is chosen by pseudo-LRU among the ways of the set that are neither
 pinned, nor in a transient state (Filling, Folding, Evicting), nor being
-written back by a FLUSH walk. When no way qualifies, the miss waits and tries again. Pinned lines can stay locked for
-good under steady traffic, so a miss that has waited 64 cycles raises the
+written back by a FLUSH walk. When no way qualifies, the miss waits and
+tries again. Pinned lines can stay locked for good under steady traffic, so a miss that has waited 64 cycles raises the
 hold bit of its cache set. lam_sarb then grants no request whose line maps to
 that set, the queues of the pinned lines drain, and the hold drops once the
 miss has its way.
@@ -784,11 +784,11 @@ outside its range. The error log has the address. The set is updated at D0
 because the D0 order of a posted op and a writeback on one entry is the
 order in which the op reaches the written data.
 
-A line is never chosen as a victim while a walk writeback of it is in
-flight, first write or reissue, so a failed attempt always finds its own line
-in the entry. The failed attempt makes the line Dirty again if it is still
-Clean. The line can be evicted once the reissue has its response, and memory
-then ends with the cached value without poison. Requests of the host after
+Because a line that the walk is writing back is no victim (see the cache
+above), a failed attempt always finds its own line in the entry, and it makes
+the line Dirty again if it is still Clean. The line can be evicted once the
+walk writeback's last attempt has its response, and memory then ends with
+the cached value without poison. Requests of the host after
 the FLUSH are not held.
 
 Errors

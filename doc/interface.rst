@@ -1053,8 +1053,8 @@ which the slice takes in owners and chooses victims, which for requests sent
 one at a time is request order.
 
 The victim is chosen among the ways of the set that are not locked, not
-Filling, Folding or Evicting, and not being written back by a FLUSH walk.
-Intake-error requests neither take a lock entry nor touch the tree. If
+Filling, Folding or Evicting, and not being written back by a FLUSH walk
+(first write or reissue). Intake-error requests neither take a lock entry nor touch the tree. If
 one of them holds no line, the lowest-numbered such way is taken. Otherwise
 the tree is followed from node 0, and at each node the side that the node
 points to is taken unless that side holds no candidate way. A miss that finds
@@ -1171,10 +1171,9 @@ FLUSH that waited for the write reports it too. A half with the
 decode error neither reports nor clears the flag, and reset clears every
 flag.
 
-When a FLUSH writeback fails, its line is still cached, because a line is
-never chosen as a victim while a walk writeback of it, first write or
-reissue, is in flight. If the line is still Clean,
-it becomes Dirty again with its poison bit unchanged, because it is the only
+When a FLUSH writeback fails, its line is still cached, because it is no
+victim while the walk writeback is in flight (see Cache replacement). If the
+line is still Clean, it becomes Dirty again with its poison bit unchanged, because it is the only
 good copy. No trace record shows this. It is written back again by its
 eviction or by a later FLUSH. Memory meanwhile holds the line poisoned by the
 reissue.

@@ -282,7 +282,8 @@ given.
        the reissue, host 0 FETCH_ADD to M evicts L into a second write slot.
      - The older slot (the reissue) goes first, then the eviction writeback. No
        hang. Memory ends with L's value, and a READ of L returns it without
-       poison.
+       poison. The model alone reaches this eviction, because the design
+       keeps L until the reissue has answered.
    * - M5
      - Host 0 FETCH_ADD to L. Host 0 FADD.P to M evicts L. Host 1 READ to L
        is granted as the eviction slot issues.

@@ -21,7 +21,7 @@ def read(path):
             run, build, seed, message = words
             message = message.strip()
             try:
-                pattern = None if message == "-" else re.compile(message)
+                pattern = re.compile(message)
             except re.error as error:
                 raise EntryError(f"{path}:{number}: bad message pattern: {error}")
             entries.append({"run": run, "build": build, "seed": int(seed), "pattern": pattern})
@@ -30,7 +30,7 @@ def read(path):
 
 # "known" when an entry names the run, build and seed and its message is in
 # the log, "listed" when an entry names them but no message matches, and
-# None otherwise. A missing log matches only an entry without a message.
+# None otherwise. A missing log matches no message.
 def match(entries, run, build, seed, log):
     named = [entry for entry in entries if (entry["run"], entry["build"], entry["seed"]) == (run, build, int(seed))]
     if not named:
@@ -41,7 +41,7 @@ def match(entries, run, build, seed, log):
     except OSError:
         lines = []
     for entry in named:
-        if entry["pattern"] is None or any(entry["pattern"].search(line) for line in lines):
+        if any(entry["pattern"].search(line) for line in lines):
             return "known"
     return "listed"
 
