@@ -1054,8 +1054,8 @@ one at a time is request order.
 
 The victim is chosen among the ways of the set that are not locked, not
 Filling, Folding or Evicting, and not being written back by a FLUSH walk
-(first write or reissue). Intake-error requests neither take a lock entry nor touch the tree. If
-one of them holds no line, the lowest-numbered such way is taken. Otherwise
+(first write or reissue). Intake-error requests neither take a lock entry
+nor touch the tree. If one of them holds no line, the lowest-numbered such way is taken. Otherwise
 the tree is followed from node 0, and at each node the side that the node
 points to is taken unless that side holds no candidate way. A miss that finds
 no candidate waits and tries again, with no record. A miss also waits while
