@@ -197,12 +197,14 @@ class lam_scoreboard;
   lam_flag_failure_t flag_failures[NUM_SLICES][$];
   lam_write_job walk_written[line_t];  // last walk writeback, while nothing may have changed the line since
   longint unsigned walk_failed_at[line_t];  // write response of the line's last failed walk attempt
+  longint unsigned walk_answered_at[line_t];  // last write response of the line's walk writebacks
   // A failure answered less than WalkFailLead cycles before a walk
   // writeback record may take effect after that slot issued, so the record
   // is then no proof that the line is Clean. Nor is a walk writeback with
   // WUSER 1 in a build with ECC, whose slot may have found a double-bit
   // error that leaves the line Dirty.
   localparam int unsigned WalkFailLead = 20;
+  localparam int unsigned RecordLead = 9;  // from a slot's issue to its record
 
   // REPLAY THROUGH THE REFERENCE MODEL, IN TRACE ORDER
   lam_event replay[$];
@@ -544,12 +546,16 @@ class lam_scoreboard;
 
   // WALK WRITEBACKS
   // A way whose line has a walk writeback in flight, on its first attempt
-  // or its reissue, is no victim, so no eviction record of the line comes
-  // before that writeback's last write response. A walk writes back only a
-  // line that may have become Dirty since its last walk writeback, and a
+  // or its reissue, is no victim. Its eviction slot can therefore issue no
+  // earlier than the cycle of that writeback's last write response, and
+  // the slot's record comes RecordLead cycles later. A walk writes back only
+  // a line that may have become Dirty since its last walk writeback, and a
   // failed attempt of any walk writeback of the line makes it Dirty again.
   function void walk_rules(int slice, lam_trace_t rec);
     if (rec.op != OP_FLUSH) begin
+      if (walk_answered_at.exists(rec.line) && cycle < walk_answered_at[rec.line] + RecordLead)
+        fail($sformatf("trace %0d: eviction of line 0x%0h recorded %0d cycles after its walk writeback's response",
+                       slice, rec.line, cycle - walk_answered_at[rec.line]));
       if (!write_jobs.exists(rec.line)) return;
       foreach (write_jobs[rec.line][i]) begin
         if (write_jobs[rec.line][i].walk)
@@ -686,6 +692,7 @@ class lam_scoreboard;
       if (job.kind != TR_OP && job.attempts == 1 && write.resp[1]) continue;
       if (job.kind != TR_OP && job.attempts == 2 && write.resp[1]) contained[job.slice] = 1'b1;
       job.done = 1'b1;
+      if (job.walk) walk_answered_at[line] = write.cycle;
       void'(write_jobs[line].pop_front());
       if (job.kind inside {TR_OP, TR_POISON_WB} && owner_writes[line] > 0) owner_writes[line]--;
       if (job.kind == TR_POISON_WB && set_rewrites.exists(filter_set(line)) && set_rewrites[filter_set(line)].exists(line)) begin
@@ -2188,6 +2195,7 @@ class lam_scoreboard;
     write_results.delete();
     walk_written.delete();
     walk_failed_at.delete();
+    walk_answered_at.delete();
     replay.delete();
     pair_reset();
     foreach (contained[s]) begin
