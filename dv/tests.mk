@@ -62,6 +62,7 @@ DV_TESTS := \
   flush_writeback_redirty \
   flush_writeback_victim \
   flush_writeback_redirty_other \
+  flush_reissue_victim \
   flush_after_failed_eviction \
   eviction_counter \
   fflags_race \

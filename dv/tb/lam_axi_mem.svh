@@ -43,6 +43,7 @@ class lam_axi_mem;
   int unsigned write_extra_latency;  // added to every write response
   int unsigned write_extra_lines[line_t];  // added to the write responses of a line
   int unsigned write_extra_next[line_t];  // added to the next write response of a line only
+  int unsigned write_extra_poisoned[line_t];  // added to the next write response of a line with WUSER 1 only
 
   // Early answers replace the range above while set, as a controller that
   // answers from its own queues would. A share of them come in the cycle
@@ -253,6 +254,10 @@ class lam_axi_mem;
       if (write_extra_next.exists(write.line)) begin
         write.due += write_extra_next[write.line];
         write_extra_next.delete(write.line);
+      end
+      if (write.w.user && write_extra_poisoned.exists(write.line)) begin
+        write.due += write_extra_poisoned[write.line];
+        write_extra_poisoned.delete(write.line);
       end
       writes[s].push_back(write);
     end

@@ -751,16 +751,18 @@ class flush_writeback_redirty_test extends lam_spec_test;
 endclass
 
 // Nine lines of one set: L0 to L7 fill ways 0 to 7, a FLUSH of L0 has its
-// walk writeback held in memory, and a FETCH_ADD hit makes L0 Dirty behind
-// it. READs of L1 to L7 leave the tree on way 0, and a FETCH_ADD miss to L8
-// then needs a victim while the walk writeback of L0 is in flight.
+// walk writeback held in memory, and a FETCH_ADD hit can make L0 Dirty
+// behind it. READs of L1 to L7 leave the tree on way 0, and a FETCH_ADD
+// miss to L8 then needs a victim while the walk writeback of L0 is in flight.
 class lam_walk_victim_test extends lam_spec_test;
-  localparam int unsigned HeldWrite = 400;  // extra cycles on the walk writeback's response
+  localparam int unsigned HeldWrite = 400;  // extra cycles on the held write response of L0
   localparam int unsigned Spacing = 20;
+  localparam int unsigned RecordLead = 9;  // from a slot's issue to its record
 
   lam_probe flush;
   lam_probe hit;
   lam_probe miss;
+  longint unsigned victim_record;  // first eviction record in the set after the miss
 
   task automatic issue_when(int unsigned host, lam_host_req_t req, longint unsigned cycle, output lam_probe probe);
     while (now() + 1 < cycle) step();
@@ -792,34 +794,45 @@ class lam_walk_victim_test extends lam_spec_test;
         cycles.push_back(history.record_cycles[i]);
   endfunction
 
-  task automatic evict_during_walk(int unsigned slice, int unsigned gap, bit fail_first, ref line_t lines[$]);
+  // ways 0 to 7 in order
+  task automatic fill_set(int unsigned slice, ref line_t lines[$]);
     int unsigned set;
-    longint unsigned record;
     lam_probe probe;
-
     take_set(slice, set);
     lines.delete();
     for (int i = 0; i <= CACHE_WAYS; i++) lines.push_back(fresh_line(slice, set));
-
-    // ways 0 to 7 in order
     for (int i = 0; i < CACHE_WAYS; i++) begin
       probe = issue(0, fetch_add_req(lines[i], 0, i + 1, ET_U64));
       wait_done(probe);
     end
+  endtask
 
-    // walk writeback of L0 held, L0 changed behind it
+  // optional change of L0, tree back on way 0, then the miss
+  task automatic steer_and_miss(ref line_t lines[$], input longint unsigned from, bit change);
+    lam_probe probe;
+    hit = null;
+    if (change) issue_when(1, fetch_add_req(lines[0], 1, 5, ET_U64), from, hit);
+    for (int i = 1; i < CACHE_WAYS; i++) issue_when(2, read_req(lines[i]), from + Spacing * i, probe);
+    issue_when(4, fetch_add_req(lines[CACHE_WAYS], 0, 9, ET_U64), from + Spacing * CACHE_WAYS, miss);
+    if (hit != null) wait_done(hit);
+    wait_done(miss);
+  endtask
+
+  task automatic evict_during_walk(int unsigned slice, int unsigned gap, bit fail_first, bit change,
+                                   ref line_t lines[$]);
+    longint unsigned record;
+
+    fill_set(slice, lines);
+
+    // walk writeback of L0 held
     env.mem.write_extra_next[lines[0]] = HeldWrite;
     if (fail_first) env.mem.write_err_lines[lines[0]] = 1;
     flush = issue(3, flush_of(lines[0]));
     wait_record(lines[0], TR_WRITEBACK);
     record = monitor.line(lines[0]).record_cycle(TR_WRITEBACK);
-    issue_when(1, fetch_add_req(lines[0], 1, 5, ET_U64), record + gap, hit);
 
-    // tree back on way 0, then the miss
-    for (int i = 1; i < CACHE_WAYS; i++) issue_when(2, read_req(lines[i]), record + gap + Spacing * i, probe);
-    issue_when(4, fetch_add_req(lines[CACHE_WAYS], 0, 9, ET_U64), record + gap + Spacing * CACHE_WAYS, miss);
-    wait_done(hit);
-    wait_done(miss);
+    steer_and_miss(lines, record + gap, change);
+    if (hit == null) return;
     check(hit.traced && !hit.rec.miss, $sformatf("line 0x%0h: FETCH_ADD after the walk writeback record missed",
                                                  lines[0]));
     if (hit.traced) note("change accepted after walk record", int'(hit.accept_cycle - record));
@@ -846,11 +859,33 @@ class lam_walk_victim_test extends lam_spec_test;
         taken = lines[w];
       end
     end
+    victim_record = first;
     check(first != 0 && (taken == lines[1] || (taken == lines[0] && first > ended)),
           $sformatf("line 0x%0h: miss in the set evicted line 0x%0h at %0d, line 0x%0h or line 0x%0h after %0d expected",
                     lines[CACHE_WAYS], taken, first, lines[1], lines[0], ended));
     if (ended != 0 && miss.accepted) note("miss accepted before walk response", int'(ended - miss.accept_cycle));
   endfunction
+
+  // After its failed walk attempt L0 is still cached and Dirty, so a READ
+  // hits and the next FLUSH of L0 writes it once, unpoisoned.
+  task automatic expect_redirtied(ref line_t lines[$]);
+    lam_probe reader;
+    lam_probe last;
+    int unsigned writes;
+
+    reader = issue(7, read_req(lines[0]));
+    wait_quiet();
+    expect_rsp(reader, ST_OK, 0, "READ of L0");
+    check(reader.traced && !reader.rec.miss,
+          $sformatf("line 0x%0h: READ after its failed walk writeback missed", lines[0]));
+    writes = count_of(lines[0], "w");
+    last = issue(3, flush_of(lines[0]));
+    wait_quiet();
+    expect_rsp(last, ST_OK, 0, "FLUSH of L0 after the failure");
+    check(count_of(lines[0], "w") == writes + 1 && monitor.line(lines[0]).w[writes].user == 1'b0,
+          $sformatf("line 0x%0h: FLUSH after the failure sent %0d writes, one with WUSER 0 expected", lines[0],
+                    count_of(lines[0], "w") - writes));
+  endtask
 endclass
 
 // A miss needs a victim in a set whose LRU way holds a Dirty line with a
@@ -862,7 +897,7 @@ class flush_writeback_victim_test extends lam_walk_victim_test;
     begin_spec();
     env.mem.set_answer_cycles(6, 6);
     for (int variant = 0; variant < 4; variant++) begin
-      evict_during_walk(variant % 2, variant < 2 ? 2 : 5, 1'b0, lines);
+      evict_during_walk(variant % 2, variant < 2 ? 2 : 5, 1'b0, 1'b1, lines);
       wait_quiet();
       expect_rsp(flush, ST_OK, 0, "FLUSH of L0");
       expect_rsp(miss, ST_OK, 0, "miss to L8");
@@ -874,9 +909,13 @@ class flush_writeback_victim_test extends lam_walk_victim_test;
 endclass
 
 // As flush_writeback_victim, with the first attempt of L0's walk writeback
-// answered SLVERR after a FLUSH of L8 has written L8 back. The failure makes
-// L0 Dirty and leaves L8 Clean, so a later FLUSH of L8 writes nothing and a
-// READ of L0 hits.
+// answered SLVERR after a FLUSH of L8 has written L8 back. In variants 0 to
+// 3 a FETCH_ADD hit makes L0 Dirty during the first attempt. A second FLUSH
+// of L8 then writes nothing, so the failure made no other line Dirty, and a
+// READ hit on L0 shows that L0 is still cached. Variants 4 to 7 have no hit,
+// so L0 is Clean when the attempt fails. Its READ hits and its next FLUSH
+// writes it with WUSER 0 while L8 stays Clean, so the failure made L0 Dirty
+// and no other line.
 class flush_writeback_redirty_other_test extends lam_walk_victim_test;
   localparam int unsigned OtherFlush = 60;  // from the miss to the FLUSH of L8
 
@@ -884,16 +923,14 @@ class flush_writeback_redirty_other_test extends lam_walk_victim_test;
     line_t lines[$];
     begin_spec();
     env.mem.set_answer_cycles(6, 6);
-    for (int variant = 0; variant < 4; variant++) begin
+    for (int variant = 0; variant < 8; variant++) begin
       line_t other;
       lam_probe other_flush;
       lam_probe again;
-      lam_probe reader;
-      lam_probe last;
       int unsigned writes;
       int unsigned records;
 
-      evict_during_walk(variant % 2, variant < 2 ? 2 : 5, 1'b1, lines);
+      evict_during_walk(variant % 2, variant % 4 < 2 ? 2 : 5, 1'b1, variant < 4, lines);
       other = lines[CACHE_WAYS];
       issue_when(5, flush_of(other), miss.accept_cycle + OtherFlush, other_flush);
       wait_count(lines[0], "b", 1);
@@ -915,23 +952,62 @@ class flush_writeback_redirty_other_test extends lam_walk_victim_test;
       check(count_of(other, "aw") == writes && records_of(other, TR_WRITEBACK) == records,
             $sformatf("line 0x%0h: %0d writes by a FLUSH of the Clean line", other, count_of(other, "aw") - writes));
 
-      // L0 still cached and Dirty
-      reader = issue(7, read_req(lines[0]));
-      wait_quiet();
-      expect_rsp(reader, ST_OK, 0, "READ of L0");
-      check(reader.traced && !reader.rec.miss,
-            $sformatf("line 0x%0h: READ after its failed walk writeback missed", lines[0]));
-      writes = count_of(lines[0], "w");
-      last = issue(3, flush_of(lines[0]));
-      wait_quiet();
-      expect_rsp(last, ST_OK, 0, "FLUSH of L0 after the failure");
-      check(count_of(lines[0], "w") == writes + 1 && monitor.line(lines[0]).w[writes].user == 1'b0,
-            $sformatf("line 0x%0h: FLUSH after the failure sent %0d writes, one with WUSER 0 expected", lines[0],
-                      count_of(lines[0], "w") - writes));
+      expect_redirtied(lines);
     end
     require_some("change accepted after walk record", 2, 5, 4);
+    require_some("miss accepted before walk response", 1, HeldWrite, 8);
+    require_some("other walk response before failure", 1, HeldWrite, 8);
+  endtask
+endclass
+
+// As flush_writeback_victim, with the first attempt of L0's walk writeback
+// answered SLVERR at normal latency and its reissue (WUSER 1) held in
+// memory. The READs and the miss to L8 come after the failed response, so
+// the miss needs a victim while the reissue is in flight, and L0 is no
+// candidate until the reissue has its response. Variants 0 and 1 have no
+// FETCH_ADD of L0, so L0 is Clean when the attempt fails, and the READ hit
+// and the FLUSH that writes L0 afterwards show that the failure made it
+// Dirty. Variants 2 and 3 make L0 Dirty by a hit after the failure.
+class flush_reissue_victim_test extends lam_walk_victim_test;
+  virtual task run();
+    line_t lines[$];
+    begin_spec();
+    env.mem.set_answer_cycles(6, 6);
+    for (int variant = 0; variant < 4; variant++) begin
+      longint unsigned failed;
+      longint unsigned ended;
+
+      fill_set(variant % 2, lines);
+
+      // first attempt fails at once, reissue held
+      env.mem.write_err_lines[lines[0]] = 1;
+      env.mem.write_extra_poisoned[lines[0]] = HeldWrite;
+      flush = issue(3, flush_of(lines[0]));
+      wait_count(lines[0], "b", 1);
+      failed = event_cycle(lines[0], "b", 0);
+      steer_and_miss(lines, failed + 2, variant >= 2);
+      if (hit != null)
+        check(hit.traced && !hit.rec.miss, $sformatf("line 0x%0h: FETCH_ADD after the failed attempt missed",
+                                                     lines[0]));
+      wait_quiet();
+      env.mem.write_err_lines.delete(lines[0]);
+
+      expect_rsp(flush, ST_MEM_ERR, 0, "FLUSH of L0, first attempt failed");
+      expect_rsp(miss, ST_OK, 0, "miss to L8");
+      check(monitor.line(lines[0]).b.size() == 2 && monitor.line(lines[0]).w[1].user,
+            $sformatf("line 0x%0h: %0d write responses, a failed attempt and its reissue expected", lines[0],
+                      monitor.line(lines[0]).b.size()));
+      expect_victim(lines, 1'b1);
+      ended = walk_end(lines[0], 1'b1);
+      if (miss.accepted) note("miss accepted after failed response", int'(miss.accept_cycle) - int'(failed));
+      if (victim_record != 0 && ended != 0)
+        note("victim slot before reissue response", int'(ended) - (int'(victim_record) - int'(RecordLead)));
+
+      expect_redirtied(lines);
+    end
+    require_some("miss accepted after failed response", 1, HeldWrite, 4);
     require_some("miss accepted before walk response", 1, HeldWrite, 4);
-    require_some("other walk response before failure", 1, HeldWrite, 4);
+    require_some("victim slot before reissue response", 1, HeldWrite, 4);
   endtask
 endclass
 
@@ -2051,6 +2127,7 @@ function automatic lam_test create_spec_test(string name);
     "flush_writeback_redirty": begin flush_writeback_redirty_test t = new(); return t; end
     "flush_writeback_victim": begin flush_writeback_victim_test t = new(); return t; end
     "flush_writeback_redirty_other": begin flush_writeback_redirty_other_test t = new(); return t; end
+    "flush_reissue_victim": begin flush_reissue_victim_test t = new(); return t; end
     "flush_after_failed_eviction": begin flush_after_failed_eviction_test t = new(); return t; end
     "eviction_counter": begin eviction_counter_test t = new(); return t; end
     "fflags_race": begin fflags_race_test t = new(); return t; end
