@@ -204,7 +204,6 @@ class lam_scoreboard;
   // WUSER 1 in a build with ECC, whose slot may have found a double-bit
   // error that leaves the line Dirty.
   localparam int unsigned WalkFailLead = 20;
-  localparam int unsigned RecordLead = 9;  // from a slot's issue to its record
 
   // REPLAY THROUGH THE REFERENCE MODEL, IN TRACE ORDER
   lam_event replay[$];
@@ -548,12 +547,12 @@ class lam_scoreboard;
   // A way whose line has a walk writeback in flight, on its first attempt
   // or its reissue, is no victim. Its eviction slot can therefore issue no
   // earlier than the cycle of that writeback's last write response, and
-  // the slot's record comes RecordLead cycles later. A walk writes back only
+  // the slot's record comes RECORD_LEAD cycles later. A walk writes back only
   // a line that may have become Dirty since its last walk writeback, and a
   // failed attempt of any walk writeback of the line makes it Dirty again.
   function void walk_rules(int slice, lam_trace_t rec);
     if (rec.op != OP_FLUSH) begin
-      if (walk_answered_at.exists(rec.line) && cycle < walk_answered_at[rec.line] + RecordLead)
+      if (walk_answered_at.exists(rec.line) && cycle < walk_answered_at[rec.line] + RECORD_LEAD)
         fail($sformatf("trace %0d: eviction of line 0x%0h recorded %0d cycles after its walk writeback's response",
                        slice, rec.line, cycle - walk_answered_at[rec.line]));
       if (!write_jobs.exists(rec.line)) return;

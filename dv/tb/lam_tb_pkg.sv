@@ -4,6 +4,7 @@ package lam_tb_pkg;
   `include "lam_model_dpi.svh"
 
   localparam int unsigned WATCHDOG_CYCLES = 20000;
+  localparam int unsigned RECORD_LEAD = 9;  // from a slot's issue to its trace record
 
   typedef logic [LINE_ADDR_W-1:0] line_t;
 

@@ -757,7 +757,6 @@ endclass
 class lam_walk_victim_test extends lam_spec_test;
   localparam int unsigned HeldWrite = 400;  // extra cycles on the held write response of L0
   localparam int unsigned Spacing = 20;
-  localparam int unsigned RecordLead = 9;  // from a slot's issue to its record
 
   lam_probe flush;
   lam_probe hit;
@@ -1001,7 +1000,7 @@ class flush_reissue_victim_test extends lam_walk_victim_test;
       ended = walk_end(lines[0], 1'b1);
       if (miss.accepted) note("miss accepted after failed response", int'(miss.accept_cycle) - int'(failed));
       if (victim_record != 0 && ended != 0)
-        note("victim slot before reissue response", int'(ended) - (int'(victim_record) - int'(RecordLead)));
+        note("victim slot before reissue response", int'(ended) - (int'(victim_record) - int'(RECORD_LEAD)));
 
       expect_redirtied(lines);
     end
